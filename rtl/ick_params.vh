@@ -1,0 +1,35 @@
+// =============================================================================
+// ick_params.vh : size parameters and the widths derived from them
+// =============================================================================
+// Included as the parameter list of every unit. Only the first five are set
+// by an instance; the others follow from them.
+parameter NUM_PORTS     = 16,
+parameter NUM_CLASSES   = 8,
+parameter NUM_CELLS     = 32768,
+parameter MAX_PKT_CELLS = 36,
+parameter DESC_PER_POOL = NUM_CELLS / 2,
+parameter NUM_PRIOS     = NUM_CLASSES,
+parameter NUM_QUEUES    = NUM_PORTS * NUM_CLASSES,
+parameter NUM_GROUPS    = NUM_PORTS * NUM_PRIOS,
+parameter NUM_DESCS     = 2 * DESC_PER_POOL,
+parameter PORT_W        = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+parameter CLASS_W       = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1,
+parameter PRIO_W        = CLASS_W,
+parameter QUEUE_W       = PORT_W + CLASS_W,
+parameter GROUP_W       = PORT_W + PRIO_W,
+parameter CELL_W        = $clog2(NUM_CELLS),
+parameter COUNT_W       = CELL_W + 1,
+parameter LEN_W         = $clog2(MAX_PKT_CELLS + 1),
+parameter COPY_W        = $clog2(NUM_PORTS + 1),
+parameter DESC_W        = $clog2(DESC_PER_POOL),
+parameter DCOUNT_W      = $clog2(NUM_DESCS) + 1,
+parameter SEQ_W         = `ICK_SEQ_W,
+parameter TAG_W         = `ICK_TAG_W,
+parameter CAUSE_W       = `ICK_CAUSE_W,
+parameter POLICY_W      = `ICK_POLICY_W,
+parameter ALPHA_W       = `ICK_ALPHA_W,
+parameter CREDIT_W      = `ICK_CREDIT_W,
+parameter LEVEL_W       = `ICK_LEVEL_W,
+parameter QUANTUM_W     = `ICK_QUANTUM_W,
+parameter BANK_W        = `ICK_BANK_W,
+parameter NUM_BANKS     = `ICK_BANKS
