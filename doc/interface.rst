@@ -406,7 +406,8 @@ counter falls for every dequeued cell with the same timing.
 
 Each ingress group has an XOFF state bit. With ``TOTAL = GS[g] + GH[g]``,
 ``SHFREE = M - SH`` (signed) and ``DFREE = USABLE_DESCS - DESC``, the bit is
-evaluated on the counters as they stand after every update of the cycle:
+evaluated at the end of every cycle on the counters as they stand in that
+cycle, that is after every update of the cycle before:
 
 * it is set when ``TOTAL >= XOFF[r]``, or ``SHFREE < SHARED_XOFF_MARGIN``, or
   ``DFREE < DESC_XOFF_MARGIN``;
@@ -414,9 +415,9 @@ evaluated on the counters as they stand after every update of the cycle:
   ``DFREE >= DESC_XON_MARGIN``;
 * it holds otherwise.
 
-``m_pause[g]`` is ``LOSSLESS[r]`` and the XOFF bit, so in any cycle it
-reflects the counters of that cycle. A dequeue and a threshold crossing in
-one cycle give the state of the counters after both. The descriptor margin
+``m_pause[g]`` is ``LOSSLESS[r]`` and the XOFF bit, so in cycle ``c + 1`` it
+reflects the counters of cycle ``c``. A dequeue and a decision applied at the
+end of the same cycle give the state of the counters after both. The descriptor margin
 raises pause before lossless packets can be dropped for lack of descriptors
 while the cell counts are still low.
 
