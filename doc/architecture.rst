@@ -1,0 +1,198 @@
+==============================
+Ickworth-TM Microarchitecture
+==============================
+
+1. Structure
+============
+
+The block is built from seven units around one core clock. The enqueue path
+runs from the admission pipeline through the free-cell manager and the
+multicast unit into the queue manager. The egress path runs from the egress
+scheduler through the queue manager and back through the multicast unit to the
+free-cell manager and the counters. Lossless accounting sits beside the
+admission pipeline, and the registers unit configures and observes every
+unit. The only other clock is the APB clock, which drives the APB4 slave
+alone.
+
+.. code-block:: text
+
+                      +----------------+  rec   +----------------+  cmp
+   s_enq[1:0] ------->|   admission    |------->|   free cells   |-------+
+   m_dec[1:0] <-------| (5-cycle pipe) |        | grant engines  |       |
+                      +-------+--------+        +---+-------+----+       v
+                              | ll         m_grant  |       | lnk_wr  +----------+
+                      +-------+--------+  <---------+       |         | multicast|
+   m_pause <----------|   lossless     |                    |         | refcount |
+                      +----------------+                    v         +----+-----+
+                              ^ rel                   +-----------+  app   |
+                              +-----------------------| queue     |<-------+
+                                                      | manager   |        ^ rel
+                      +----------------+  q_ready,rm  +-----+-----+        |
+   s_credit --------->|    egress      |<------------------+  lnk_rd       |
+   m_deq[1:0] <-------| SP over DWRR   |-------------------------------------+
+                      +----------------+       deq
+   APB4 (pclk) <----->  registers  -----> cfg_* to every unit
+
+The units and what each owns are listed below.
+
+.. table:: Units
+
+   ==================  ===================  ==========================================================
+   Unit                Module               Owns
+   ==================  ===================  ==========================================================
+   Admission           ick_admission        Decision pipelines, queue, buffer, shared-pool and
+                                            descriptor counters, arrival sequence numbers, enqueue ready
+   Lossless            ick_lossless         Ingress group counters, headroom pool, XOFF state, pause
+   Free cells          ick_free_cells       Free-pointer banks, exact free count, record FIFOs, the
+                                            two grant engines and their cell-link writes
+   Multicast           ick_multicast        Copy expansion into appends, reference counts, the
+                                            release stream
+   Queue manager       ick_queue_manager    Descriptor pools, sub-queues, head caches, departure
+                                            sequence numbers, cell link memory
+   Egress              ick_egress           Port credits, port engines, strict priority over DWRR,
+                                            the two-lane dequeue arbiter
+   Registers           ick_registers        APB4 slave and crossing, shadow and active configuration,
+                                            commit check, drop counters, watermarks, status
+   ==================  ===================  ==========================================================
+
+Shared encodings and widths are in ``ick_defs.vh`` and ``ick_params.vh``.
+Every RAM is an ``ick_ram_1r1w`` and every crossing an ``ick_sync``.
+
+2. Enqueue path
+===============
+
+2.1 Admission pipeline
+----------------------
+
+Both lanes run one pipeline in lockstep. The stages are listed below.
+
+.. table:: Admission stages
+
+   =====  ========  ================================================================
+   Cycle  Stage     Work
+   =====  ========  ================================================================
+   t      Accept    Handshake and descriptor registered
+   t+1    Snapshot  Validity, bitmap to queues, every setting taken from one active set
+   t+2    Prepare   Limits and shift amounts, destination count, group limits
+   t+3    Decide    Counters read, both lanes decided, counters and sequence numbers updated
+   t+4    Record    Admitted records to the grant engines, drop events to the registers
+   t+5    Output    Decision presented
+   =====  ========  ================================================================
+
+The decide stage is a one-cycle loop, because its counters feed the next
+cycle's decisions. To close it at 2.5 ns the counters that feed compares are
+kept as free space, the compares are carry-save, the next value of every
+counter is computed beside the compares, and the decisions only select. Lane 1
+is evaluated for every combination of lane 0's effect on the counters it
+reads, and lane 0's final admit bits and pool charge pick the result. Releases
+enter the same next-value logic, so no counter has a second update path.
+
+The ingress group checks are made by the lossless unit in the decide cycle
+from the group counters and the limits of the packet's snapshot, and the final
+charges come back to it in the same cycle.
+
+2.2 Record credits
+------------------
+
+Every accepted packet holds a credit for a slot in its lane's 16-entry record
+FIFO until it is dropped or its record leaves the FIFO. Enqueue ready is the
+presence of a credit, so the pipeline never stalls after the accept stage.
+
+2.3 Grant engines
+-----------------
+
+The free-cell manager keeps free pointers in four banks selected by the low
+two pointer bits, each a FIFO in a 1R1W RAM, and takes two releases a cycle,
+into one bank if need be. Each lane's grant engine pops one pointer per cycle,
+drives its grant stream and writes the link of the packet's previous cell
+into the cell link memory. The link memory has one write port per bank, so a
+new pointer is always taken from a bank other than that of the other lane's
+pending link write. When free pointers remain in one bank only, one lane waits
+and the lanes take turns. A completed packet is handed to the multicast unit.
+
+3. Queues
+=========
+
+3.1 Descriptors and sub-queues
+------------------------------
+
+A queue is a linked list of descriptors, one per stored packet copy. There are
+two descriptor pools, each with one write port, and the two appends of a cycle
+always go to different pools. Each queue is split into four sub-queues, one
+per origin lane and pool, so that every sub-queue receives its packets in
+sequence order: a lane completes its packets in decision order, while a long
+packet on one lane can complete after newer packets of the same queue on the
+other lane. The departure sequence number of the queue picks which of the four
+cached heads leaves next.
+
+Each sub-queue ends in an empty descriptor, so an append is a single write of
+the tail slot with a freshly popped descriptor as its successor. Each pool RAM
+is kept as two copies written together, one read by each removal port, so the
+two removals of a cycle can fall in one pool. The free list of each pool takes
+two returns per cycle.
+
+3.2 Memories
+------------
+
+The memories at product size are listed below. Depths scale with the cell
+count.
+
+.. table:: Memories at product size
+
+   ==================  ===============  ===================================  ===========================
+   Memory              Unit             Depth x width                        Accesses per cycle
+   ==================  ===============  ===================================  ===========================
+   Free pointers       Free cells       4 banks, 32,768 pointers in all      2 pushes, 2 pops
+   Cell links          Queue manager    4 banks x 8,192 x 15                 2 writes in two banks, 4 reads
+   Descriptors         Queue manager    2 pools x 2 copies x 16,384 x 64     1 write, 2 reads per pool
+   Descriptor lists    Queue manager    2 pools                              1 pop, 2 pushes per pool
+   Reference counts    Multicast        4 banks x 8,192 x 5                  2 read-modify-writes
+   Drop counters       Registers        128 queues x 7 causes x 32           accumulators flushed by RMW
+   ==================  ===============  ===================================  ===========================
+
+4. Egress path
+==============
+
+Each port has a credit counter and a port engine. At a packet boundary the
+port's scheduler picks a ready queue by strict priority over deficit round
+robin levels, and the engine removes the head through one of the two removal
+ports. The engine then walks the copy's cells, reading each next pointer from
+the link memory before the cell is offered, so a cell is never sent before its
+successor is known. The dequeue arbiter picks up to two ports per cycle with a
+ready cell and a credit, round robin, and never two different multicast cells
+of one reference-count bank.
+
+A dequeued cell reaches the multicast unit, which counts the departure of a
+multicast cell in its bank and, on the last copy, releases the cell. Unicast
+cells take the same two cycles. The release stream updates the admission and
+lossless counters and returns the pointer to the free-cell manager in one
+cycle.
+
+5. Registers
+============
+
+The APB4 slave runs on the APB clock and passes each transfer to the core
+through a level request and acknowledge pair of synchronizers, holding PREADY
+low until the core answers. Settings that affect admission are written to a
+shadow set and copied to the active set by a commit after the commit check.
+Drop events are counted in small accumulators that are flushed into a RAM, so
+every counter is exact when read.
+
+6. Flow control inside the block
+================================
+
+Every hand-off between units is of one of two kinds, listed below.
+
+.. table:: Internal hand-offs
+
+   ============================  ====================================================
+   Path                          Kind
+   ============================  ====================================================
+   Admission to grant engines    Credit: enqueue ready reserves a record FIFO slot
+   Grant engines to multicast    Valid and ready: a lane holds its completion
+   Multicast to queue manager    Valid and ready: the queue manager takes two when
+                                 both pools can
+   Queue manager to egress       The egress removes only a ready queue
+   Egress to multicast           Fixed latency, always taken
+   Release stream                Fixed latency, always taken
+   ============================  ====================================================
