@@ -90,7 +90,8 @@ While ``rst_n`` is low and during the initialization that follows it:
 
 * ``s_enq_ready`` is low on both lanes, so no descriptor is accepted;
 * ``m_dec_valid``, ``m_grant_valid`` and ``m_deq_valid`` are low;
-* ``s_credit`` is ignored;
+* ``s_credit`` is ignored while ``rst_n`` is low, and counted from the first
+  cycle after it rises, because the egress keeps no state in RAM;
 * ``m_pause`` is all zero;
 * every APB access completes with PSLVERR, a read returning zero, and a write
   changing nothing.
@@ -444,7 +445,91 @@ groups can still deliver, ``NUM_PORTS`` per packet.
 9.1 Register map
 ----------------
 
-REGISTER_MAP_PLACEHOLDER
+Software reaches the registers through the APB4 port. Every register is 32
+bits wide at a word-aligned byte offset, and bits that are not listed read as
+zero. Fields of ``COUNT_W`` bits occupy ``[COUNT_W-1:0]`` and fields of
+``DCOUNT_W`` bits occupy ``[DCOUNT_W-1:0]``. The access types are defined
+below.
+
+.. table:: Access types
+
+   ======  ==================================================================
+   Access  Behaviour
+   ======  ==================================================================
+   RO      Read only. A write is ignored and completes without error
+   WO      Write only. A read returns zero
+   RW      Read and write. A counter or watermark takes the value its row gives
+   RW1C    Read, and each bit written with a one is cleared
+   ======  ==================================================================
+
+A write changes only the bytes selected by ``PSTRB``, and a write with
+``PSTRB`` all zero changes nothing. A write that selects at least one byte
+clears a drop counter or ``INVALID_COUNT`` and restarts a watermark at the
+current value, whatever its data. ``PPROT`` is ignored. An access completes
+with PSLVERR, read data zero and no effect when its offset is not in the map
+or not word aligned, and while the core is in reset or initialization. A
+read of a shadowed register returns the shadow value. The reset column gives
+the value seen by the first read after initialization.
+
+The registers are listed below. In the offsets, ``r`` is a priority
+(0 to ``NUM_PRIOS - 1``), ``p`` a port, ``q`` a queue, ``g`` an ingress group,
+``w`` a word of the pause vector (0 to ``NUM_GROUPS / 32 - 1``) and ``c`` a
+drop cause (1 to 7).
+
+.. table:: Register map
+
+   =====================  ==================  ======  ==========  ================================================
+   Offset                 Register            Access  Reset       Fields
+   =====================  ==================  ======  ==========  ================================================
+   0x0000                 ID                  RO      0x49434B01  [31:0] block identifier
+   0x0004                 STATUS              RO      0x1         [0] INIT_DONE, [1] COMMIT_BUSY
+   0x0008                 CONTROL             WO      0           [0] COMMIT, a one starts a commit
+   0x000C                 ERROR               RW1C    0           [0] COMMIT_REFUSED, [1] INVALID_SEEN
+   0x0010                 CREDIT_OVERFLOW     RW1C    0           [NUM_PORTS-1:0] credit overflow flag per port
+   0x0020                 FREE_CELLS          RO      NUM_CELLS   ``obs_free_cells``
+   0x0024                 BUFFER_USED         RO      0           ``BUF``
+   0x0028                 SHARED_USED         RO      0           ``SH``
+   0x002C                 HEADROOM_USED       RO      0           ``HR``
+   0x0030                 DESC_USED           RO      0           ``DESC`` (DCOUNT_W)
+   0x0034                 INVALID_COUNT       RW      0           [31:0] invalid packets decided, wraps,
+                                                                  a write clears
+   0x0040                 BUFFER_WATERMARK    RW      0           highest ``BUF``, a write restarts
+   0x0044                 SHARED_WATERMARK    RW      0           highest ``SH``, a write restarts
+   0x0048                 HEADROOM_WATERMARK  RW      0           highest ``HR``, a write restarts
+   0x004C                 DESC_WATERMARK      RW      0           highest ``DESC`` (DCOUNT_W), a write restarts
+   0x0100                 SHARED_SIZE         RW      NUM_CELLS   shadow, shared-pool size ``M``
+   0x0104                 HEADROOM_SIZE       RW      0           shadow, headroom-pool size
+   0x0108                 DESC_RESERVE        RW      0           shadow, ``DESC_RESERVE`` (DCOUNT_W)
+   0x010C                 LOSSLESS            RW      0           shadow, [NUM_PRIOS-1:0] lossless priorities
+   0x0110                 SHARED_XOFF_MARGIN  RW      0           shadow
+   0x0114                 SHARED_XON_MARGIN   RW      0           shadow
+   0x0118                 DESC_XOFF_MARGIN    RW      0           shadow (DCOUNT_W)
+   0x011C                 DESC_XON_MARGIN     RW      0           shadow (DCOUNT_W)
+   0x0200 + 0x10 r        GROUP_LIMIT[r]      RW      NUM_CELLS   shadow
+   0x0204 + 0x10 r        HEADROOM_LIMIT[r]   RW      0           shadow
+   0x0208 + 0x10 r        XOFF[r]             RW      NUM_CELLS   shadow
+   0x020C + 0x10 r        XON[r]              RW      NUM_CELLS   shadow
+   0x0300 + 0x4 p         CREDIT_LIMIT[p]     RW      32          direct, [7:0] credit limit
+   0x1000 + 0x10 q        POLICY[q]           RW      0x20        shadow, [2:0] policy, [6:4] alpha code
+   0x1004 + 0x10 q        MIN[q]              RW      0           shadow
+   0x1008 + 0x10 q        MAX[q]              RW      NUM_CELLS   shadow
+   0x100C + 0x10 q        SCHED[q]            RW      0x4000      direct, [2:0] level, [15:8] quantum
+   0x2000 + 0x4 q         QUEUE_COUNT[q]      RO      0           ``Q[q]``
+   0x2400 + 0x4 q         QUEUE_WATERMARK[q]  RW      0           highest ``Q[q]``, a write restarts
+   0x2800 + 0x4 g         GROUP_WATERMARK[g]  RW      0           highest ``GS[g] + GH[g]``, a write restarts
+   0x2C00 + 0x4 w         PAUSE_STATE[w]      RO      0           [31:0] ``m_pause[32 w + 31 : 32 w]``
+   0x4000 + 0x20 q + 4 c  DROP_COUNT[q][c]    RW      0           [31:0] drops at queue ``q`` with cause ``c``,
+                                                                  wraps, a write clears
+   =====================  ==================  ======  ==========  ================================================
+
+``COMMIT_BUSY`` is high while a commit runs. ``INVALID_SEEN`` is set when an
+invalid descriptor is decided and ``COMMIT_REFUSED`` when a commit fails its
+check. ``CREDIT_OVERFLOW[p]`` is set when the credit counter of port ``p``
+saturates (section 10.1). A drop counter counts each decided packet once at
+every queue ``p x NUM_CLASSES + c`` where its cause at port ``p`` is not ADMIT,
+and ``INVALID_COUNT`` counts each invalid packet once. The word of cause 0 in
+each queue's drop-counter block is not mapped. Counters and watermarks are
+exact when read.
 
 9.2 Shadow set and commit
 -------------------------

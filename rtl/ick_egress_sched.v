@@ -1,0 +1,173 @@
+// =============================================================================
+// ick_egress_sched.v : per-port strict priority and DWRR queue pick
+// =============================================================================
+`include "ick_defs.vh"
+
+module ick_egress_sched #(
+    `include "ick_params.vh"
+) (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [  NUM_CLASSES*LEVEL_W-1:0] cfg_level,
+    input  wire [NUM_CLASSES*QUANTUM_W-1:0] cfg_quantum,
+    input  wire [          NUM_CLASSES-1:0] q_ready,
+    input  wire                             step_enable,
+    output wire                             pick_valid,
+    output wire [              CLASS_W-1:0] pick_class,
+    input  wire                             pick_grant,
+    input  wire                             desc_valid,
+    input  wire [                LEN_W-1:0] desc_length
+);
+
+  localparam NUM_LEVELS = 1 << LEVEL_W;
+  localparam DEFICIT_W = `ICK_DEFICIT_W;
+
+  integer                   class_index;
+  integer                   level_index;
+
+  // ===========================================================================
+  // Stage 1: lowest level with a ready queue
+  // ===========================================================================
+  reg     [ NUM_LEVELS-1:0] level_ready;
+  reg     [    LEVEL_W-1:0] top_level;
+  reg     [NUM_CLASSES-1:0] top_mask;
+  reg     [NUM_CLASSES-1:0] top_mask_reg;
+  reg     [    LEVEL_W-1:0] top_level_reg;
+
+  always @* begin
+    level_ready = {NUM_LEVELS{1'b0}};
+    for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
+      if (q_ready[class_index]) begin
+        level_ready[cfg_level[class_index*LEVEL_W+:LEVEL_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    top_level = {LEVEL_W{1'b0}};
+    for (level_index = NUM_LEVELS - 1; level_index >= 0; level_index = level_index - 1) begin
+      if (level_ready[level_index]) top_level = level_index[LEVEL_W-1:0];
+    end
+  end
+
+  always @* begin
+    for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
+      top_mask[class_index] = q_ready[class_index] &&
+          (cfg_level[class_index*LEVEL_W+:LEVEL_W] == top_level);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      top_mask_reg  <= {NUM_CLASSES{1'b0}};
+      top_level_reg <= {LEVEL_W{1'b0}};
+    end else begin
+      top_mask_reg  <= top_mask;
+      top_level_reg <= top_level;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: deficit round robin within the level
+  // ===========================================================================
+  reg signed [    DEFICIT_W-1:0] deficit_reg                                [0:NUM_CLASSES-1];
+  reg        [      CLASS_W-1:0] pointer_reg                                [ 0:NUM_LEVELS-1];
+  reg                            pick_valid_reg;
+  reg        [      CLASS_W-1:0] pick_class_reg;
+  reg        [      LEVEL_W-1:0] pick_level_reg;
+  reg                            inflight_reg;
+
+  wire       [  NUM_CLASSES-1:0] level_ready_now = top_mask_reg & q_ready;
+  reg        [  NUM_CLASSES-1:0] eligible;
+  wire       [      CLASS_W-1:0] level_pointer = pointer_reg[top_level_reg];
+  reg        [2*NUM_CLASSES-1:0] search;
+  reg                            winner_found;
+  reg        [      CLASS_W-1:0] winner;
+  wire                           step;
+
+  always @* begin
+    for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
+      eligible[class_index] = level_ready_now[class_index] && (deficit_reg[class_index] > 0);
+    end
+  end
+
+  // Classes at or after the pointer first, then the wrapped ones
+  always @* begin
+    for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
+      search[class_index] = eligible[class_index] && (class_index >= level_pointer);
+      search[NUM_CLASSES+class_index] = eligible[class_index] && (class_index < level_pointer);
+    end
+  end
+
+  always @* begin
+    winner_found = 1'b0;
+    winner       = {CLASS_W{1'b0}};
+    for (class_index = 2 * NUM_CLASSES - 1; class_index >= 0; class_index = class_index - 1) begin
+      if (search[class_index]) begin
+        winner_found = 1'b1;
+        winner       = class_index[CLASS_W-1:0];
+      end
+    end
+  end
+
+  assign step = step_enable && !pick_valid_reg && !inflight_reg && !desc_valid &&
+      (|level_ready_now);
+
+  // ---------------------------------------------------------------------------
+  // Pick and removal tracking
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      pick_class_reg <= {CLASS_W{1'b0}};
+      pick_level_reg <= {LEVEL_W{1'b0}};
+      inflight_reg   <= 1'b0;
+    end else begin
+      if (step && winner_found) begin
+        pick_valid_reg <= 1'b1;
+        pick_class_reg <= winner;
+        pick_level_reg <= top_level_reg;
+      end else if (pick_grant) begin
+        pick_valid_reg <= 1'b0;
+      end
+
+      if (pick_grant) inflight_reg <= 1'b1;
+      else if (desc_valid) inflight_reg <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deficits and level pointers
+  // ---------------------------------------------------------------------------
+  wire signed [DEFICIT_W-1:0] picked_deficit = deficit_reg[pick_class_reg];
+  wire signed [DEFICIT_W-1:0] charged_deficit = picked_deficit - $signed(
+      {{(DEFICIT_W - LEN_W) {1'b0}}, desc_length}
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
+        deficit_reg[class_index] <= {DEFICIT_W{1'b0}};
+      end
+      for (level_index = 0; level_index < NUM_LEVELS; level_index = level_index + 1) begin
+        pointer_reg[level_index] <= {CLASS_W{1'b0}};
+      end
+    end else if (desc_valid) begin
+      deficit_reg[pick_class_reg] <= charged_deficit;
+      if (charged_deficit > 0) pointer_reg[pick_level_reg] <= pick_class_reg;
+      else pointer_reg[pick_level_reg] <= pick_class_reg + 1'b1;
+    end else if (step && !winner_found) begin
+      // Quantum refresh, a step without a pick
+      for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
+        if (level_ready_now[class_index]) begin
+          deficit_reg[class_index] <= deficit_reg[class_index] + $signed(
+              {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cfg_quantum[class_index*QUANTUM_W+:QUANTUM_W]});
+        end
+      end
+    end
+  end
+
+  assign pick_valid = pick_valid_reg;
+  assign pick_class = pick_class_reg;
+
+endmodule
