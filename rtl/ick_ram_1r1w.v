@@ -39,15 +39,19 @@ module ick_ram_1r1w #(
       localparam ROW_W    = (ROWS > 1) ? $clog2(ROWS) : 1;
       localparam PAD_W    = COLS * MACRO_WIDTH;
 
+      localparam FULL_ADDR_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
+
       wire [PAD_W-1:0]          wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+      wire [FULL_ADDR_W-1:0]    wr_addr_full = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
+      wire [FULL_ADDR_W-1:0]    rd_addr_full = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
       wire [ROWS*PAD_W-1:0]     row_data;
       wire [ROW_W-1:0]          wr_row;
       wire [ROW_W-1:0]          rd_row;
       reg  [ROW_W-1:0]          rd_row_reg;
 
       if (ROWS > 1) begin : g_rows
-        assign wr_row = wr_addr[ADDR_W-1:MACRO_ADDR_W];
-        assign rd_row = rd_addr[ADDR_W-1:MACRO_ADDR_W];
+        assign wr_row = wr_addr_full[FULL_ADDR_W-1:MACRO_ADDR_W];
+        assign rd_row = rd_addr_full[FULL_ADDR_W-1:MACRO_ADDR_W];
       end else begin : g_one_row
         assign wr_row = {ROW_W{1'b0}};
         assign rd_row = {ROW_W{1'b0}};
@@ -64,12 +68,12 @@ module ick_ram_1r1w #(
           fakeregfile_128x64 u_macro (
               .wclk     (clk),
               .wen_in   (wr_en && (wr_row == row)),
-              .waddr_in (wr_addr[MACRO_ADDR_W-1:0]),
+              .waddr_in (wr_addr_full[MACRO_ADDR_W-1:0]),
               .wdata_in (wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in ({MACRO_WIDTH{1'b1}}),
               .rclk     (clk),
               .ren_in   (rd_en && (rd_row == row)),
-              .raddr_in (rd_addr[MACRO_ADDR_W-1:0]),
+              .raddr_in (rd_addr_full[MACRO_ADDR_W-1:0]),
               .rdata_out(row_data[row*PAD_W+col*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
