@@ -80,7 +80,8 @@ Ingress group ``g`` of ingress port ``s`` and priority ``r`` is
 The core domain (``clk``, ``rst_n``) holds every datapath, counter and
 configuration register. The APB domain (``pclk``, ``presetn``) holds only the
 APB4 slave and its half of the request and acknowledge handshake. The two
-clocks are asynchronous. Both resets are active low and synchronous to their
+clocks are asynchronous, and the APB clock must be no faster than the core
+clock. Both resets are active low and synchronous to their
 own clock, and each must be held for at least 4 cycles of its clock.
 
 3.2 Core reset
