@@ -95,12 +95,13 @@ module ick_tm #(
   wire [NUM_PORTS*CREDIT_W-1:0]   cfg_credit_limit;
 
   // ---------------------------------------------------------------------------
-  // Admission to lossless accounting, decide stage
+  // Admission to lossless accounting, snapshot to decide stage
   // ---------------------------------------------------------------------------
+  wire [L*PRIO_W-1:0]             ll_snap_prio;
+  wire [L*LEN_W-1:0]              ll_prep_length;
+  wire [L*GROUP_W-1:0]            ll_prep_group;
   wire [L-1:0]                    ll_req_valid;
-  wire [L*GROUP_W-1:0]            ll_req_group;
   wire [L*LEN_W-1:0]              ll_req_length;
-  wire [L-1:0]                    ll_req_lossless;
   wire                            ll_shared_ok0;
   wire                            ll_headroom_ok0;
   wire [2:0]                      ll_shared_ok1;
@@ -237,10 +238,11 @@ module ick_tm #(
       .cfg_shared_size (cfg_shared_size),
       .cfg_desc_reserve(cfg_desc_reserve),
       .cfg_lossless    (cfg_lossless),
+      .ll_snap_prio    (ll_snap_prio),
+      .ll_prep_length  (ll_prep_length),
+      .ll_prep_group   (ll_prep_group),
       .ll_req_valid    (ll_req_valid),
-      .ll_req_group    (ll_req_group),
       .ll_req_length   (ll_req_length),
-      .ll_req_lossless (ll_req_lossless),
       .ll_shared_ok0   (ll_shared_ok0),
       .ll_headroom_ok0 (ll_headroom_ok0),
       .ll_shared_ok1   (ll_shared_ok1),
@@ -296,10 +298,11 @@ module ick_tm #(
       .cfg_shared_xon_margin (cfg_shared_xon_margin),
       .cfg_desc_xoff_margin  (cfg_desc_xoff_margin),
       .cfg_desc_xon_margin   (cfg_desc_xon_margin),
+      .ll_snap_prio          (ll_snap_prio),
+      .ll_prep_length        (ll_prep_length),
+      .ll_prep_group         (ll_prep_group),
       .ll_req_valid          (ll_req_valid),
-      .ll_req_group          (ll_req_group),
       .ll_req_length         (ll_req_length),
-      .ll_req_lossless       (ll_req_lossless),
       .ll_shared_ok0         (ll_shared_ok0),
       .ll_headroom_ok0       (ll_headroom_ok0),
       .ll_shared_ok1         (ll_shared_ok1),
