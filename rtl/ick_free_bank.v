@@ -19,10 +19,11 @@ module ick_free_bank #(
   localparam INDEX_W = CELL_W - BANK_W;
   localparam BANK_CELLS = NUM_CELLS / NUM_BANKS;
   localparam PAIRS = BANK_CELLS / 2;
-  localparam PAIR_W = $clog2(PAIRS);
+  localparam PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
   localparam PAIR_DATA_W = 2 * INDEX_W;
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = 3;
+  localparam SUM_W = INDEX_W + 4;
 
   // ---------------------------------------------------------------------------
   // State
@@ -131,6 +132,12 @@ module ick_free_bank #(
       .rd_data(ram_rd_data)
   );
 
+  // Pair pointers wrap at the bank depth, which is one pair at the smallest size
+  wire [PAIR_W-1:0] wr_ptr_next = (PAIRS > 1) ? wr_ptr_reg + {{(PAIR_W - 1) {1'b0}}, ram_wr_en} :
+                                  {PAIR_W{1'b0}};
+  wire [PAIR_W-1:0] rd_ptr_next = (PAIRS > 1) ? rd_ptr_reg + {{(PAIR_W - 1) {1'b0}}, ram_rd_en} :
+                                  {PAIR_W{1'b0}};
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -146,8 +153,8 @@ module ick_free_bank #(
     end else begin
       fresh_reg        <= fresh_next;
       hold_valid_reg   <= hold_valid_next;
-      wr_ptr_reg       <= wr_ptr_reg + {{(PAIR_W - 1) {1'b0}}, ram_wr_en};
-      rd_ptr_reg       <= rd_ptr_reg + {{(PAIR_W - 1) {1'b0}}, ram_rd_en};
+      wr_ptr_reg       <= wr_ptr_next;
+      rd_ptr_reg       <= rd_ptr_next;
       stored_reg       <= stored_next;
       read_pending_reg <= ram_rd_en;
       out_count_reg    <= out_count_next;
@@ -165,12 +172,21 @@ module ick_free_bank #(
   // ---------------------------------------------------------------------------
   // Pointers held by the bank
   // ---------------------------------------------------------------------------
-  wire [INDEX_W:0] fresh_free = {1'b1, {INDEX_W{1'b0}}} - fresh_reg;
-  wire [INDEX_W:0] stored_free = {stored_reg, 1'b0};
-  wire [INDEX_W:0] out_free = {{(INDEX_W + 1 - OUT_COUNT_W) {1'b0}}, out_count_reg};
-  wire [INDEX_W:0] pending_free = {{(INDEX_W - 1) {1'b0}}, read_pending_reg, 1'b0};
+  // Summed wider than the level so that the smallest sizes add without loss
+  wire [SUM_W-1:0] fresh_free = {
+    {(SUM_W - INDEX_W - 1) {1'b0}}, {1'b1, {INDEX_W{1'b0}}} - fresh_reg
+  };
+  wire [SUM_W-1:0] stored_free = {{(SUM_W - PAIR_W - 2) {1'b0}}, stored_reg, 1'b0};
+  wire [SUM_W-1:0] out_free = {{(SUM_W - OUT_COUNT_W) {1'b0}}, out_count_reg};
+  wire [SUM_W-1:0] pending_free = {{(SUM_W - 2) {1'b0}}, read_pending_reg, 1'b0};
+  wire [SUM_W-1:0] level_sum = fresh_free + stored_free + out_free + pending_free +
+                               {{(SUM_W - 1) {1'b0}}, hold_valid_reg};
 
-  assign level = fresh_free + stored_free + out_free + pending_free +
-                 {{INDEX_W{1'b0}}, hold_valid_reg};
+  assign level = level_sum[INDEX_W:0];
+
+  // verilator lint_off UNUSEDSIGNAL
+  // A bank never holds more than its own cells, so the top bits stay zero
+  wire unused_level = |level_sum[SUM_W-1:INDEX_W+1];
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule
