@@ -87,7 +87,8 @@ own clock, and each must be held for at least 4 cycles of its clock.
 3.2 Core reset
 --------------
 
-While ``rst_n`` is low and during the initialization that follows it:
+From the first rising edge of ``clk`` at which ``rst_n`` is low, and until
+the initialization that follows it has ended:
 
 * ``s_enq_ready`` is low on both lanes, so no descriptor is accepted;
 * ``m_dec_valid``, ``m_grant_valid`` and ``m_deq_valid`` are low;
@@ -189,7 +190,11 @@ A descriptor is accepted in a cycle where ``s_enq_valid`` and ``s_enq_ready``
 of its lane are both high. ``s_enq_ready`` never depends on ``s_enq_valid``
 in the same cycle. While valid is high and ready is low the descriptor must
 be held stable. Ready falls only to keep the grant engines' record buffers
-from overflowing and during reset and initialization. With one-cell packets
+from overflowing and during reset and initialization. The record buffers fill
+when grants are held back by the grant streams, or when completed packets
+need more than the two queue appends per cycle that the block makes (a packet
+admitted at ``j`` ports needs ``j`` appends), so a stream of 16-copy packets
+is accepted at one packet per 8 cycles. With one-cell packets
 and both grant streams always ready, both lanes stay ready on every cycle.
 
 When both lanes accept in one cycle, the lane 0 packet is older: it is
@@ -269,8 +274,9 @@ except the descriptor count. Every counter is zero after reset.
 
 A descriptor is invalid when its length is 0 or above MAX_PKT_CELLS, or its
 bitmap is empty. An invalid packet is dropped at every port of its bitmap with
-cause INVALID, changes no counter, takes no sequence number and counts once in
-the invalid-packet counter.
+cause INVALID, changes no counter and takes no sequence number. It counts once
+in the invalid-packet counter and once in the INVALID drop counter of each
+queue of its bitmap.
 
 5.3 Order of checks
 -------------------
@@ -435,7 +441,7 @@ at 400 MHz delivers at most one minimum frame of 84 bytes on the wire per
 
 ``HEADROOM_LIMIT = ceil((D + 8) / 13.44) + MAX_PKT_CELLS``
 
-which is 94 + 36 = 130 cells for ``D = 1000``. ``HEADROOM_SIZE`` must be at
+which is 75 + 36 = 111 cells for ``D = 1000``. ``HEADROOM_SIZE`` must be at
 least the sum of ``HEADROOM_LIMIT`` over every lossless group that can be
 paused at once, and ``DESC_XOFF_MARGIN`` at least the copies that all those
 groups can still deliver, ``NUM_PORTS`` per packet.
@@ -580,7 +586,11 @@ the port's sticky credit-overflow flag is set.
 
 Each queue has a priority level (0 is served first) and a quantum in cells.
 A queue is ready when the descriptor with its next departure number is cached
-at its head. At each packet boundary of a port, the port scheduler takes the
+at its head. A port picks its next packet when its engine has room for one (it holds the
+packet being sent and one picked ahead), it holds at least one credit, and at
+least 4 cycles have passed since its previous pick, so the readiness of the
+queue it removed from last has settled. A packet that becomes ready after a
+pick waits for the picked packet. At each pick the port scheduler takes the
 lowest level that has a ready queue, and within that level applies deficit
 round robin with a signed deficit ``DEF[q]`` per queue, zero after reset:
 
