@@ -1,0 +1,947 @@
+// =============================================================================
+// ick_model.sv : transaction-level reference model of ick_tm
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// One core cycle as seen on the pins and probes
+// -----------------------------------------------------------------------------
+class ick_sample;
+  longint    cycle;
+  bit        rst_n;
+  bit        init_done;
+  bit        cfg_changed;
+
+  bit [1:0]  enq_valid;
+  bit [1:0]  enq_ready;
+  bit [15:0] enq_tag    [2];
+  int        enq_length [2];
+  bit [15:0] enq_dest   [2];
+  int        enq_class  [2];
+  int        enq_src    [2];
+  int        enq_prio   [2];
+
+  bit [1:0]  dec_valid;
+  bit [15:0] dec_tag    [2];
+  bit [15:0] dec_admit  [2];
+  bit [47:0] dec_cause  [2];
+
+  bit [1:0]  grant_valid;
+  bit [1:0]  grant_ready;
+  bit [15:0] grant_tag  [2];
+  int        grant_cell [2];
+  bit [1:0]  grant_first;
+  bit [1:0]  grant_last;
+
+  bit [1:0]  deq_valid;
+  int        deq_port   [2];
+  int        deq_class  [2];
+  int        deq_cell   [2];
+  bit [1:0]  deq_sop;
+  bit [1:0]  deq_eop;
+
+  bit [15:0]  credit;
+  bit [127:0] pause;
+
+  int obs_queue [NQ];
+  int obs_gs    [NG];
+  int obs_gh    [NG];
+  int obs_buf;
+  int obs_sh;
+  int obs_hr;
+  int obs_desc;
+  int obs_free;
+endclass
+
+// -----------------------------------------------------------------------------
+// Admission counters of section 5.1
+// -----------------------------------------------------------------------------
+class ick_counters;
+  int q    [NQ];
+  int gs   [NG];
+  int gh   [NG];
+  int buf_used;
+  int sh;
+  int hr;
+  int desc;
+  int free_cells;
+
+  function void clear(int num_cells);
+    foreach (q[i])  q[i]  = 0;
+    foreach (gs[i]) gs[i] = 0;
+    foreach (gh[i]) gh[i] = 0;
+    buf_used   = 0;
+    sh         = 0;
+    hr         = 0;
+    desc       = 0;
+    free_cells = num_cells;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// A counter change that becomes visible on the probes in a later cycle
+// -----------------------------------------------------------------------------
+typedef struct {
+  int queue;
+  int queue_cells;
+  int group;
+  int buffer;
+  int shared;
+  int headroom;
+  int group_shared;
+  int group_headroom;
+  int descs;
+  int free_cells;
+} ick_delta_t;
+
+class ick_tm_model;
+
+  ick_sizes    sizes;
+  ick_cfg      shadow;
+  ick_cfg      active;
+  ick_counters counts;
+  ick_counters visible;
+
+  // ---------------------------------------------------------------------------
+  // Direct registers, flags and statistics
+  // ---------------------------------------------------------------------------
+  int        credit_limit [NP];
+  int        level        [NQ];
+  int        quantum      [NQ];
+  bit        commit_refused;
+  bit        invalid_seen;
+  bit [15:0] credit_flag;
+  longint    invalid_count;
+  longint    drop_count [NQ][8];
+  int        mark_buf;
+  int        mark_sh;
+  int        mark_hr;
+  int        mark_desc;
+  int        mark_queue [NQ];
+  int        mark_group [NG];
+
+  longint    admit_pkts  [NQ];
+  longint    lossless_drops;
+  longint    decisions;
+  longint    dequeued_cells;
+  longint    port_cells  [NP];
+  longint    lane_grants [2];
+  longint    fast_reuse;
+  longint    reuse_gap;
+  longint    xon_events;
+  longint    grant_gap_count;
+  int        last_cell   [NP];
+  bit        record;
+  ick_pkt    history     [$];
+
+  // ---------------------------------------------------------------------------
+  // Packets, queues, cells and ports
+  // ---------------------------------------------------------------------------
+  ick_pkt    awaited          [2][$];
+  ick_pkt    to_grant         [2][$];
+  bit        grant_fired      [2];
+  ick_pkt    queue            [NQ][$];
+  ick_pkt    cell_pkt         [int];
+  int        cell_deps        [int];
+  longint    cell_free_at     [int];
+  bit        port_busy        [NP];
+  ick_pkt    port_pkt         [NP];
+  int        port_idx         [NP];
+  int        port_queue       [NP];
+  longint    queue_head_since [NQ];
+  int        credit           [NP];
+
+  ick_delta_t pending [8][$];
+  bit [127:0] xoff;
+  bit [127:0] pause_expected;
+  bit         pause_known;
+
+  bit        in_reset;
+  ick_sample last;
+  longint    reset_release;
+  longint    commit_changes;
+  longint    cycle;
+  int        errors;
+  int        max_errors;
+  bit        check_counters;
+  bit        check_priority;
+  bit        check_grant_gaps;
+  bit        verbose;
+  int        priority_slack;
+
+  function new(ick_sizes sizes);
+    this.sizes     = sizes;
+    max_errors     = 10;
+    check_counters = 1;
+    check_priority = 1;
+    priority_slack = 200;
+    verbose        = $test$plusargs("VERBOSE");
+    counts         = new();
+    visible        = new();
+    core_reset();
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    $error("[model] cycle %0d: %s", cycle, msg);
+    if (errors >= max_errors) $fatal(1, "[model] too many errors");
+  endfunction
+
+  // ===========================================================================
+  // Core reset
+  // ===========================================================================
+  function void core_reset();
+    shadow = new(sizes.num_cells);
+    active = new(sizes.num_cells);
+    counts.clear(sizes.num_cells);
+    visible.clear(sizes.num_cells);
+    foreach (credit_limit[p]) credit_limit[p] = 32;
+    foreach (level[q]) begin
+      level[q]   = 0;
+      quantum[q] = 64;
+    end
+    commit_refused = 0;
+    invalid_seen   = 0;
+    credit_flag    = 0;
+    invalid_count  = 0;
+    for (int q = 0; q < NQ; q++) for (int c = 0; c < 8; c++) drop_count[q][c] = 0;
+    mark_buf  = 0;
+    mark_sh   = 0;
+    mark_hr   = 0;
+    mark_desc = 0;
+    foreach (mark_queue[q]) mark_queue[q] = 0;
+    foreach (mark_group[g]) mark_group[g] = 0;
+    for (int i = 0; i < 2; i++) begin
+      awaited[i].delete();
+      to_grant[i].delete();
+      grant_fired[i] = 0;
+    end
+    foreach (queue[q]) queue[q].delete();
+    cell_pkt.delete();
+    cell_deps.delete();
+    cell_free_at.delete();
+    foreach (port_busy[p]) begin
+      port_busy[p] = 0;
+      credit[p]    = 0;
+    end
+    foreach (queue_head_since[q]) queue_head_since[q] = cycle;
+    foreach (pending[i]) pending[i].delete();
+    xoff           = 0;
+    pause_expected = 0;
+    pause_known    = 0;
+  endfunction
+
+  // ===========================================================================
+  // One cycle of observed activity
+  // ===========================================================================
+  // A commit that lands at the end of cycle w shows on the probes in w + 1 and
+  // already applies to packets accepted in w, so each cycle is processed once
+  // the next one has been sampled.
+  function void step(ick_sample s);
+    ick_sample cur = last;
+    last = s;
+    if (cur != null) process(cur, s.rst_n && s.cfg_changed);
+  endfunction
+
+  function void process(ick_sample s, bit commit_lands);
+    cycle = s.cycle;
+
+    // Outputs are registered, so the first cycle of a reset still shows the
+    // state from before it.
+    if (!s.rst_n) begin
+      if (in_reset && (s.dec_valid || s.grant_valid || s.deq_valid)) fail("output valid during reset");
+      if (in_reset && s.pause != 0) fail("pause during reset");
+      if (in_reset && s.enq_ready != 0) fail("enqueue ready during reset");
+      if (!in_reset) core_reset();
+      in_reset = 1;
+      return;
+    end
+    if (in_reset) begin
+      in_reset      = 0;
+      reset_release = cycle;
+      core_reset();
+    end
+
+    if (!s.init_done) begin
+      if (s.dec_valid || s.grant_valid || s.deq_valid) fail("output valid during initialization");
+      if (s.pause != 0) fail("pause during initialization");
+      if (s.enq_ready != 0) fail("enqueue ready during initialization");
+      if (cycle - reset_release > sizes.num_cells / 2 + 64)
+        fail($sformatf("initialization still running %0d cycles after reset", cycle - reset_release));
+      return;
+    end
+
+    apply_pending();
+    if (check_counters) compare_counters(s);
+    track_watermarks();
+    check_pause(s);
+    if (commit_lands) begin
+      active = shadow.copy();
+      commit_changes++;
+      if (verbose) $display("[model] commit lands at the end of cycle %0d", cycle);
+    end
+    credits_and_dequeues(s);
+    grants(s);
+    decisions_out(s);
+    accepts(s);
+  endfunction
+
+  // ===========================================================================
+  // Delayed counter view
+  // ===========================================================================
+  function void post(longint at, ick_delta_t change);
+    pending[at % 8].push_back(change);
+  endfunction
+
+  function ick_delta_t none();
+    ick_delta_t change;
+    change.queue          = -1;
+    change.queue_cells    = 0;
+    change.group          = -1;
+    change.buffer         = 0;
+    change.shared         = 0;
+    change.headroom       = 0;
+    change.group_shared   = 0;
+    change.group_headroom = 0;
+    change.descs          = 0;
+    change.free_cells     = 0;
+    return change;
+  endfunction
+
+  function void apply_pending();
+    int slot = cycle % 8;
+    for (int i = 0; i < pending[slot].size(); i++) begin
+      ick_delta_t change = pending[slot][i];
+      if (change.queue >= 0) visible.q[change.queue] += change.queue_cells;
+      if (change.group >= 0) begin
+        visible.gs[change.group] += change.group_shared;
+        visible.gh[change.group] += change.group_headroom;
+      end
+      visible.buf_used   += change.buffer;
+      visible.sh         += change.shared;
+      visible.hr         += change.headroom;
+      visible.desc       += change.descs;
+      visible.free_cells += change.free_cells;
+    end
+    pending[slot].delete();
+  endfunction
+
+  function void compare_counters(ick_sample s);
+    string msg = "";
+    for (int q = 0; q < NQ; q++)
+      if (s.obs_queue[q] != visible.q[q]) msg = {msg, $sformatf(" Q[%0d] %0d/%0d", q, s.obs_queue[q], visible.q[q])};
+    for (int g = 0; g < NG; g++) begin
+      if (s.obs_gs[g] != visible.gs[g]) msg = {msg, $sformatf(" GS[%0d] %0d/%0d", g, s.obs_gs[g], visible.gs[g])};
+      if (s.obs_gh[g] != visible.gh[g]) msg = {msg, $sformatf(" GH[%0d] %0d/%0d", g, s.obs_gh[g], visible.gh[g])};
+    end
+    if (s.obs_buf  != visible.buf_used)   msg = {msg, $sformatf(" BUF %0d/%0d", s.obs_buf, visible.buf_used)};
+    if (s.obs_sh   != visible.sh)         msg = {msg, $sformatf(" SH %0d/%0d", s.obs_sh, visible.sh)};
+    if (s.obs_hr   != visible.hr)         msg = {msg, $sformatf(" HR %0d/%0d", s.obs_hr, visible.hr)};
+    if (s.obs_desc != visible.desc)       msg = {msg, $sformatf(" DESC %0d/%0d", s.obs_desc, visible.desc)};
+    if (s.obs_free != visible.free_cells) msg = {msg, $sformatf(" FREE %0d/%0d", s.obs_free, visible.free_cells)};
+    if (msg != "") fail({"counter mismatch (seen/expected):", msg});
+  endfunction
+
+  function void track_watermarks();
+    if (visible.buf_used > mark_buf) mark_buf = visible.buf_used;
+    if (visible.sh > mark_sh) mark_sh = visible.sh;
+    if (visible.hr > mark_hr) mark_hr = visible.hr;
+    if (visible.desc > mark_desc) mark_desc = visible.desc;
+    for (int q = 0; q < NQ; q++) if (visible.q[q] > mark_queue[q]) mark_queue[q] = visible.q[q];
+    for (int g = 0; g < NG; g++) if (visible.gs[g] + visible.gh[g] > mark_group[g]) mark_group[g] = visible.gs[g] + visible.gh[g];
+  endfunction
+
+  // ===========================================================================
+  // Pause state, section 8.1
+  // ===========================================================================
+  function void check_pause(ick_sample s);
+    int shfree = active.shared_size - visible.sh;
+    int dfree  = sizes.usable_descs - visible.desc;
+
+    if (pause_known && s.pause != pause_expected)
+      fail($sformatf("pause %032h expected %032h", s.pause, pause_expected));
+
+    for (int g = 0; g < NG; g++) begin
+      int r     = g % NC;
+      int total = visible.gs[g] + visible.gh[g];
+      if (total >= active.xoff[r] || shfree < active.shared_xoff_margin ||
+          dfree < active.desc_xoff_margin)
+        xoff[g] = 1;
+      else if (total < active.xon[r] && shfree >= active.shared_xon_margin &&
+               dfree >= active.desc_xon_margin) begin
+        if (xoff[g] && active.lossless[r]) xon_events++;
+        xoff[g] = 0;
+      end
+      pause_expected[g] = active.lossless[r] & xoff[g];
+    end
+    pause_known = 1;
+  endfunction
+
+  // ===========================================================================
+  // Credits and dequeues
+  // ===========================================================================
+  function void credits_and_dequeues(ick_sample s);
+    bit [15:0] sent = 0;
+
+    if (s.deq_valid == 2'b11 && s.deq_port[0] == s.deq_port[1])
+      fail($sformatf("both dequeue lanes carry port %0d", s.deq_port[0]));
+
+    for (int i = 0; i < 2; i++)
+      if (s.deq_valid[i]) begin
+        if (credit[s.deq_port[i]] < 1)
+          fail($sformatf("port %0d sent a cell without credit", s.deq_port[i]));
+        sent[s.deq_port[i]] = 1;
+      end
+
+    for (int p = 0; p < NP; p++) begin
+      int next = credit[p] + s.credit[p] - sent[p];
+      if (next > credit_limit[p]) begin
+        next = credit_limit[p];
+        credit_flag[p] = 1;
+      end
+      credit[p] = next;
+    end
+
+    if (s.deq_valid == 2'b11) check_bank_rule(s);
+
+    for (int i = 0; i < 2; i++)
+      if (s.deq_valid[i]) dequeue(s.deq_port[i], s.deq_class[i], s.deq_cell[i], s.deq_sop[i], s.deq_eop[i]);
+  endfunction
+
+  function void check_bank_rule(ick_sample s);
+    int c0 = s.deq_cell[0];
+    int c1 = s.deq_cell[1];
+    if (c0 == c1 || c0 % 4 != c1 % 4) return;
+    if (!cell_pkt.exists(c0) || !cell_pkt.exists(c1)) return;
+    if (cell_pkt[c0].copies > 1 && cell_pkt[c1].copies > 1)
+      fail($sformatf("multicast cells %0d and %0d of one bank dequeued together", c0, c1));
+  endfunction
+
+  function void dequeue(int p, int c, int ptr, bit sop, bit eop);
+    int q = p * NC + c;
+    ick_pkt packet;
+    int idx;
+    ick_delta_t change;
+
+    if (sop) begin
+      if (port_busy[p]) begin
+        fail($sformatf("port %0d starts a copy inside another", p));
+        return;
+      end
+      if (queue[q].size() == 0) begin
+        fail($sformatf("dequeue from queue %0d, which holds no packet", q));
+        return;
+      end
+      packet = queue[q].pop_front();
+      if (!packet.complete || packet.done_cycle >= cycle) begin
+        fail($sformatf("queue %0d sends %s before its last grant", q, packet.show()));
+        return;
+      end
+      strict_priority(p, q);
+      port_busy[p]  = 1;
+      port_pkt[p]   = packet;
+      port_idx[p]   = 0;
+      port_queue[p] = q;
+    end else begin
+      if (!port_busy[p]) begin
+        fail($sformatf("port %0d cell %0d outside a packet copy", p, ptr));
+        return;
+      end
+      if (port_queue[p] != q) begin
+        fail($sformatf("port %0d switches from queue %0d to %0d inside a copy", p, port_queue[p], q));
+        return;
+      end
+    end
+
+    packet  = port_pkt[p];
+    idx = port_idx[p];
+    if (ptr != packet.cells[idx])
+      fail($sformatf("port %0d cell %0d of %s is pointer %0d, granted %0d", p, idx, packet.show(), ptr, packet.cells[idx]));
+    if (eop != (idx == packet.len - 1))
+      fail($sformatf("port %0d eop %0d on cell %0d of %s", p, eop, idx, packet.show()));
+    port_idx[p]++;
+    dequeued_cells++;
+    port_cells[p]++;
+    last_cell[p] = ptr;
+
+    counts.q[q]--;
+    change = none();
+    change.queue       = q;
+    change.queue_cells = -1;
+    ptr = packet.cells[idx];
+    cell_deps[ptr]++;
+    if (cell_deps[ptr] == packet.copies) begin
+      counts.buf_used--;
+      change.buffer     = -1;
+      change.free_cells = 1;
+      change.group      = packet.group;
+      if (packet.headroom) begin
+        counts.hr--;
+        counts.gh[packet.group]--;
+        change.headroom       = -1;
+        change.group_headroom = -1;
+      end else begin
+        counts.sh--;
+        counts.gs[packet.group]--;
+        change.shared       = -1;
+        change.group_shared = -1;
+      end
+      cell_pkt.delete(ptr);
+      cell_deps.delete(ptr);
+      cell_free_at[ptr] = cycle + 3;
+    end
+    if (idx == packet.len - 1) begin
+      counts.desc--;
+      change.descs = -1;
+      port_busy[p]        = 0;
+      queue_head_since[q] = cycle;
+      packet.copies_left--;
+    end
+    post(cycle + 3, change);
+  endfunction
+
+  // The scheduler's head cache is not visible, so a lower level is only taken
+  // as ready once its head packet has been complete and at the head for a
+  // long time.
+  function void strict_priority(int p, int q);
+    if (!check_priority) return;
+    for (int c = 0; c < NC; c++) begin
+      int other = p * NC + c;
+      ick_pkt head;
+      if (other == q || level[other] >= level[q] || queue[other].size() == 0) continue;
+      head = queue[other][0];
+      if (!head.complete) continue;
+      if (cycle - head.done_cycle > priority_slack &&
+          cycle - queue_head_since[other] > priority_slack)
+        fail($sformatf("port %0d sends queue %0d at level %0d while queue %0d at level %0d waits",
+                       p, q, level[q], other, level[other]));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Grants
+  // ===========================================================================
+  // A lane that has just handed over a pointer and has more admitted cells must
+  // offer the next one at once while pointers are plentiful. Gaps are counted
+  // and only the first few are printed, so that other faults stay visible.
+  function void grant_gaps(ick_sample s);
+    for (int i = 0; i < 2; i++) begin
+      if (check_grant_gaps && grant_fired[i] && !s.grant_valid[i] && to_grant[i].size() > 0 &&
+          to_grant[i][0].accept_cycle + LATENCY <= cycle && visible.free_cells >= 64) begin
+        grant_gap_count++;
+        if (grant_gap_count <= 3)
+          $error("[model] cycle %0d: lane %0d leaves a gap in the grants of %s, accepted in cycle %0d, after %0d of its cells, %0d pointers free",
+                 cycle, i, to_grant[i][0].show(), to_grant[i][0].accept_cycle, to_grant[i][0].cells.size(),
+                 visible.free_cells);
+      end
+      grant_fired[i] = s.grant_valid[i] && s.grant_ready[i];
+    end
+  endfunction
+
+  function void grants(ick_sample s);
+    grant_gaps(s);
+    for (int i = 0; i < 2; i++) begin
+      ick_pkt packet;
+      int ptr = s.grant_cell[i];
+      int idx;
+      ick_delta_t change;
+      if (!(s.grant_valid[i] && s.grant_ready[i])) continue;
+      if (to_grant[i].size() == 0) begin
+        fail($sformatf("lane %0d grants pointer %0d with no admitted packet waiting", i, ptr));
+        continue;
+      end
+      packet  = to_grant[i][0];
+      idx = packet.cells.size();
+      if (s.grant_tag[i] != packet.tag)
+        fail($sformatf("lane %0d grant tag %0h, expected %s", i, s.grant_tag[i], packet.show()));
+      if (cycle < packet.accept_cycle + LATENCY)
+        fail($sformatf("lane %0d grant for %s before its decision", i, packet.show()));
+      if (s.grant_first[i] != (idx == 0) || s.grant_last[i] != (idx == packet.len - 1))
+        fail($sformatf("lane %0d grant %0d of %s first %0d last %0d", i, idx, packet.show(),
+                       s.grant_first[i], s.grant_last[i]));
+      if (ptr >= sizes.num_cells)
+        fail($sformatf("lane %0d grants pointer %0d out of range", i, ptr));
+      if (cell_pkt.exists(ptr))
+        fail($sformatf("lane %0d grants pointer %0d still held by %s", i, ptr, cell_pkt[ptr].show()));
+      else if (cell_free_at.exists(ptr) && cell_free_at[ptr] > cycle)
+        fail($sformatf("lane %0d grants pointer %0d in the cycle of its release", i, ptr));
+      if (cell_free_at.exists(ptr)) begin
+        if (cell_free_at[ptr] == cycle) fast_reuse++;
+        if (reuse_gap == 0 || cycle - cell_free_at[ptr] + 1 < reuse_gap) reuse_gap = cycle - cell_free_at[ptr] + 1;
+      end
+      lane_grants[i]++;
+      packet.cells.push_back(ptr);
+      cell_pkt[ptr]  = packet;
+      cell_deps[ptr] = 0;
+      change = none();
+      change.free_cells = -1;
+      post(cycle + 1, change);
+      if (idx == packet.len - 1) begin
+        packet.complete   = 1;
+        packet.done_cycle = cycle;
+        void'(to_grant[i].pop_front());
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Decisions presented on the pins
+  // ===========================================================================
+  function void decisions_out(ick_sample s);
+    for (int i = 0; i < 2; i++) begin
+      ick_pkt packet;
+      bit due = awaited[i].size() > 0 && awaited[i][0].accept_cycle + LATENCY == cycle;
+      if (!s.dec_valid[i]) begin
+        if (due) begin
+          fail($sformatf("lane %0d no decision for %s", i, awaited[i][0].show()));
+          void'(awaited[i].pop_front());
+        end
+        continue;
+      end
+      if (!due) begin
+        fail($sformatf("lane %0d decision tag %0h with no packet accepted five cycles before", i, s.dec_tag[i]));
+        continue;
+      end
+      packet = awaited[i].pop_front();
+      if (s.dec_tag[i] != packet.tag)
+        fail($sformatf("lane %0d decision tag %0h, expected %s", i, s.dec_tag[i], packet.show()));
+      if (s.dec_admit[i] != packet.admit)
+        fail($sformatf("lane %0d %s admitted %04h, expected %04h (causes %s)", i, packet.show(),
+                       s.dec_admit[i], packet.admit, causes(packet)));
+      for (int p = 0; p < NP; p++)
+        if (s.dec_cause[i][3*p +: 3] != packet.cause[p])
+          fail($sformatf("lane %0d %s port %0d cause %0d, expected %0d", i, packet.show(), p,
+                         s.dec_cause[i][3*p +: 3], packet.cause[p]));
+    end
+  endfunction
+
+  function string causes(ick_pkt packet);
+    string str = "";
+    for (int p = 0; p < NP; p++) if (packet.dest[p]) str = {str, $sformatf("%0d:%0d ", p, packet.cause[p])};
+    return str;
+  endfunction
+
+  // ===========================================================================
+  // Admission, sections 5.2 to 5.6
+  // ===========================================================================
+  function void accepts(ick_sample s);
+    for (int i = 0; i < 2; i++) begin
+      ick_pkt packet;
+      if (!(s.enq_valid[i] && s.enq_ready[i])) continue;
+      packet = new(s.enq_length[i], s.enq_dest[i], s.enq_class[i], s.enq_src[i], s.enq_prio[i]);
+      packet.tag          = s.enq_tag[i];
+      packet.lane         = i;
+      packet.id           = decisions;
+      packet.accept_cycle = cycle;
+      decide(packet);
+      if (record) history.push_back(packet);
+      awaited[i].push_back(packet);
+      if (packet.admit != 0) to_grant[i].push_back(packet);
+    end
+  endfunction
+
+  function void decide(ick_pkt packet);
+    int n = packet.len;
+    int k = popcount16(packet.dest);
+    int r = packet.prio;
+    int g = packet.src * NC + r;
+    int drop_all = C_ADMIT;
+    int m = active.shared_size;
+    bit room = counts.sh + n <= m;
+
+    decisions++;
+    packet.group    = g;
+    packet.lossless = active.lossless[r];
+    packet.admit    = 0;
+    foreach (packet.cause[p]) packet.cause[p] = C_ADMIT;
+
+    if (n == 0 || n > MAX_LEN || packet.dest == 0) begin
+      packet.invalid = 1;
+      invalid_count++;
+      invalid_seen = 1;
+      for (int p = 0; p < NP; p++)
+        if (packet.dest[p]) begin
+          packet.cause[p] = C_INVALID;
+          drop_count[p * NC + packet.cls][C_INVALID]++;
+        end
+      return;
+    end
+
+    if (counts.buf_used + n > sizes.num_cells)
+      drop_all = C_BUFFER;
+    else if (!packet.lossless && sizes.usable_descs - counts.desc - active.desc_reserve < k)
+      drop_all = C_DESC;
+    else if (packet.lossless && sizes.usable_descs - counts.desc < k)
+      drop_all = C_DESC;
+    else if (!packet.lossless && counts.gs[g] + n > active.group_limit[r])
+      drop_all = C_INGRESS;
+    else if (packet.lossless) begin
+      if (counts.gs[g] + n <= active.group_limit[r] && room)
+        packet.headroom = 0;
+      else if (counts.gh[g] + n <= active.headroom_limit[r] && counts.hr + n <= active.headroom_size)
+        packet.headroom = 1;
+      else
+        drop_all = C_HEADROOM;
+    end
+
+    for (int p = 0; p < NP; p++) begin
+      if (!packet.dest[p]) continue;
+      if (drop_all != C_ADMIT)
+        packet.cause[p] = drop_all;
+      else if (!packet.lossless)
+        packet.cause[p] = policy_cause(p * NC + packet.cls, n, room);
+      if (packet.cause[p] == C_ADMIT)
+        packet.admit[p] = 1;
+      else
+        drop_count[p * NC + packet.cls][packet.cause[p]]++;
+    end
+
+    if (packet.lossless && packet.admit != packet.dest) lossless_drops++;
+    if (packet.admit == 0) return;
+    admit(packet);
+  endfunction
+
+  function int policy_cause(int q, int n, bit room);
+    int qn = counts.q[q] + n;
+    int a  = active.alpha[q];
+    case (active.policy[q])
+      P_PARTITION:
+        return (qn <= active.max_q[q]) ? C_ADMIT : C_QUEUE;
+      P_MAXLEN:
+        return (qn > active.max_q[q]) ? C_QUEUE : room ? C_ADMIT : C_SHARED;
+      P_MINALLOC: begin
+        if (qn <= active.min_q[q]) return C_ADMIT;
+        return (qn > active.max_q[q]) ? C_QUEUE : room ? C_ADMIT : C_SHARED;
+      end
+      P_DYNAMIC: begin
+        longint lhs  = 4 * longint'(qn);
+        longint rhs  = (longint'(active.shared_size) - counts.sh) * (longint'(1) << a);
+        if (qn <= active.min_q[q]) return C_ADMIT;
+        return (lhs > rhs) ? C_QUEUE : room ? C_ADMIT : C_SHARED;
+      end
+      default:
+        return room ? C_ADMIT : C_SHARED;
+    endcase
+  endfunction
+
+  function void admit(ick_pkt packet);
+    int n = packet.len;
+    ick_delta_t change = none();
+
+    packet.copies      = popcount16(packet.admit);
+    packet.copies_left = packet.copies;
+    counts.buf_used += n;
+    counts.desc     += packet.copies;
+    change.buffer = n;
+    change.descs  = packet.copies;
+    change.group  = packet.group;
+    if (packet.headroom) begin
+      counts.hr += n;
+      counts.gh[packet.group] += n;
+      change.headroom       = n;
+      change.group_headroom = n;
+    end else begin
+      counts.sh += n;
+      counts.gs[packet.group] += n;
+      change.shared       = n;
+      change.group_shared = n;
+    end
+    post(cycle + 4, change);
+
+    for (int p = 0; p < NP; p++)
+      if (packet.admit[p]) begin
+        int q = p * NC + packet.cls;
+        ick_delta_t queue_change = none();
+        counts.q[q] += n;
+        queue_change.queue       = q;
+        queue_change.queue_cells = n;
+        post(cycle + 4, queue_change);
+        if (queue[q].size() == 0) queue_head_since[q] = cycle;
+        queue[q].push_back(packet);
+        admit_pkts[q]++;
+      end
+  endfunction
+
+  // ===========================================================================
+  // Drain state
+  // ===========================================================================
+  function int copies_waiting();
+    int n = 0;
+    foreach (queue[q]) n += queue[q].size();
+    foreach (port_busy[p]) n += port_busy[p];
+    return n;
+  endfunction
+
+  function bit idle();
+    return copies_waiting() == 0 && awaited[0].size() == 0 && awaited[1].size() == 0 &&
+           to_grant[0].size() == 0 && to_grant[1].size() == 0;
+  endfunction
+
+  function void check_drained();
+    if (!idle()) fail($sformatf("drain left %0d packet copies", copies_waiting()));
+    if (cell_pkt.size() != 0) fail($sformatf("drain left %0d cells referenced", cell_pkt.size()));
+    if (visible.free_cells != sizes.num_cells) fail($sformatf("drain left %0d free cells", visible.free_cells));
+    if (visible.buf_used != 0 || visible.sh != 0 || visible.hr != 0 || visible.desc != 0)
+      fail("drain left a pool counter above zero");
+    foreach (visible.q[q]) if (visible.q[q] != 0) fail($sformatf("drain left Q[%0d] = %0d", q, visible.q[q]));
+    foreach (visible.gs[g]) if (visible.gs[g] != 0 || visible.gh[g] != 0) fail($sformatf("drain left group %0d charged", g));
+  endfunction
+
+  // ===========================================================================
+  // Registers, section 9
+  // ===========================================================================
+  function int count_mask();
+    return (1 << sizes.count_w) - 1;
+  endfunction
+
+  function int desc_mask();
+    return (1 << sizes.dcount_w) - 1;
+  endfunction
+
+  // Returns 0 for an unmapped offset. Dynamic registers depend on traffic.
+  function bit predict(int addr, output bit [31:0] data, output bit dynamic);
+    ick_cfg sh = shadow;
+    data    = 0;
+    dynamic = 0;
+    if (addr[1:0] != 0) return 0;
+    case (addr)
+      R_ID:              data = ID_VALUE;
+      R_STATUS:          data = 1;
+      R_CONTROL:         data = 0;
+      R_ERROR:           begin data = {invalid_seen, commit_refused}; dynamic = 1; end
+      R_CREDIT_OVERFLOW: begin data = credit_flag; dynamic = 1; end
+      R_FREE_CELLS:      begin data = visible.free_cells; dynamic = 1; end
+      R_BUFFER_USED:     begin data = visible.buf_used; dynamic = 1; end
+      R_SHARED_USED:     begin data = visible.sh; dynamic = 1; end
+      R_HEADROOM_USED:   begin data = visible.hr; dynamic = 1; end
+      R_DESC_USED:       begin data = visible.desc; dynamic = 1; end
+      R_INVALID_COUNT:   begin data = invalid_count; dynamic = 1; end
+      R_BUFFER_WM:       begin data = mark_buf; dynamic = 1; end
+      R_SHARED_WM:       begin data = mark_sh; dynamic = 1; end
+      R_HEADROOM_WM:     begin data = mark_hr; dynamic = 1; end
+      R_DESC_WM:         begin data = mark_desc; dynamic = 1; end
+      R_SHARED_SIZE:     data = sh.shared_size;
+      R_HEADROOM_SIZE:   data = sh.headroom_size;
+      R_DESC_RESERVE:    data = sh.desc_reserve;
+      R_LOSSLESS:        data = sh.lossless;
+      R_SHARED_XOFF_M:   data = sh.shared_xoff_margin;
+      R_SHARED_XON_M:    data = sh.shared_xon_margin;
+      R_DESC_XOFF_M:     data = sh.desc_xoff_margin;
+      R_DESC_XON_M:      data = sh.desc_xon_margin;
+      default: begin
+        if (addr >= 'h0200 && addr < 'h0280) begin
+          int r = (addr - 'h0200) / 16;
+          case (addr % 16)
+            0:  data = sh.group_limit[r];
+            4:  data = sh.headroom_limit[r];
+            8:  data = sh.xoff[r];
+            12: data = sh.xon[r];
+          endcase
+        end else if (addr >= 'h0300 && addr < 'h0340) begin
+          data = credit_limit[(addr - 'h0300) / 4];
+        end else if (addr >= 'h1000 && addr < 'h1800) begin
+          int q = (addr - 'h1000) / 16;
+          case (addr % 16)
+            0:  data = sh.policy[q] | (sh.alpha[q] << 4);
+            4:  data = sh.min_q[q];
+            8:  data = sh.max_q[q];
+            12: data = level[q] | (quantum[q] << 8);
+          endcase
+        end else if (addr >= 'h2000 && addr < 'h2200) begin
+          data = visible.q[(addr - 'h2000) / 4];
+          dynamic = 1;
+        end else if (addr >= 'h2400 && addr < 'h2600) begin
+          data = mark_queue[(addr - 'h2400) / 4];
+          dynamic = 1;
+        end else if (addr >= 'h2800 && addr < 'h2A00) begin
+          data = mark_group[(addr - 'h2800) / 4];
+          dynamic = 1;
+        end else if (addr >= 'h4000 && addr < 'h5000 && addr % 32 != 0) begin
+          data = drop_count[(addr - 'h4000) / 32][(addr % 32) / 4];
+          dynamic = 1;
+        end else
+          return 0;
+      end
+    endcase
+    return 1;
+  endfunction
+
+  function int merge(int old, bit [31:0] wdata, bit [3:0] strb, int mask);
+    bit [31:0] bytes;
+    for (int b = 0; b < 4; b++) bytes[8*b +: 8] = {8{strb[b]}};
+    return ((old & ~bytes) | (wdata & bytes)) & mask;
+  endfunction
+
+  // Applies a completed write. Returns 1 when it starts a commit.
+  function bit write(int addr, bit [31:0] wdata, bit [3:0] strb);
+    ick_cfg sh = shadow;
+    bit [31:0] bytes;
+    bit [31:0] tmp;
+    for (int b = 0; b < 4; b++) bytes[8*b +: 8] = {8{strb[b]}};
+    case (addr)
+      R_CONTROL:         return wdata[0] & strb[0];
+      R_ERROR: begin
+        if (wdata[0] & strb[0]) commit_refused = 0;
+        if (wdata[1] & strb[0]) invalid_seen   = 0;
+      end
+      R_CREDIT_OVERFLOW: credit_flag &= ~(wdata[15:0] & bytes[15:0]);
+      R_INVALID_COUNT:   invalid_count = 0;
+      R_BUFFER_WM:       mark_buf  = visible.buf_used;
+      R_SHARED_WM:       mark_sh   = visible.sh;
+      R_HEADROOM_WM:     mark_hr   = visible.hr;
+      R_DESC_WM:         mark_desc = visible.desc;
+      R_SHARED_SIZE:     sh.shared_size        = merge(sh.shared_size, wdata, strb, count_mask());
+      R_HEADROOM_SIZE:   sh.headroom_size      = merge(sh.headroom_size, wdata, strb, count_mask());
+      R_DESC_RESERVE:    sh.desc_reserve       = merge(sh.desc_reserve, wdata, strb, desc_mask());
+      R_LOSSLESS:        sh.lossless           = merge(sh.lossless, wdata, strb, 'hFF);
+      R_SHARED_XOFF_M:   sh.shared_xoff_margin = merge(sh.shared_xoff_margin, wdata, strb, count_mask());
+      R_SHARED_XON_M:    sh.shared_xon_margin  = merge(sh.shared_xon_margin, wdata, strb, count_mask());
+      R_DESC_XOFF_M:     sh.desc_xoff_margin   = merge(sh.desc_xoff_margin, wdata, strb, desc_mask());
+      R_DESC_XON_M:      sh.desc_xon_margin    = merge(sh.desc_xon_margin, wdata, strb, desc_mask());
+      default: begin
+        if (addr >= 'h0200 && addr < 'h0280) begin
+          int r = (addr - 'h0200) / 16;
+          case (addr % 16)
+            0:  sh.group_limit[r]    = merge(sh.group_limit[r], wdata, strb, count_mask());
+            4:  sh.headroom_limit[r] = merge(sh.headroom_limit[r], wdata, strb, count_mask());
+            8:  sh.xoff[r]           = merge(sh.xoff[r], wdata, strb, count_mask());
+            12: sh.xon[r]            = merge(sh.xon[r], wdata, strb, count_mask());
+          endcase
+        end else if (addr >= 'h0300 && addr < 'h0340) begin
+          int p = (addr - 'h0300) / 4;
+          credit_limit[p] = merge(credit_limit[p], wdata, strb, 'hFF);
+        end else if (addr >= 'h1000 && addr < 'h1800) begin
+          int q = (addr - 'h1000) / 16;
+          case (addr % 16)
+            0: begin
+              tmp = merge(sh.policy[q] | (sh.alpha[q] << 4), wdata, strb, 'h77);
+              sh.policy[q] = tmp[2:0];
+              sh.alpha[q]  = tmp[6:4];
+            end
+            4:  sh.min_q[q] = merge(sh.min_q[q], wdata, strb, count_mask());
+            8:  sh.max_q[q] = merge(sh.max_q[q], wdata, strb, count_mask());
+            12: begin
+              tmp = merge(level[q] | (quantum[q] << 8), wdata, strb, 'hFF07);
+              level[q]   = tmp[2:0];
+              quantum[q] = tmp[15:8];
+            end
+          endcase
+        end else if (addr >= 'h2400 && addr < 'h2600) begin
+          int q = (addr - 'h2400) / 4;
+          mark_queue[q] = visible.q[q];
+        end else if (addr >= 'h2800 && addr < 'h2A00) begin
+          int g = (addr - 'h2800) / 4;
+          mark_group[g] = visible.gs[g] + visible.gh[g];
+        end else if (addr >= 'h4000 && addr < 'h5000 && addr % 32 != 0) begin
+          drop_count[(addr - 'h4000) / 32][(addr % 32) / 4] = 0;
+        end
+      end
+    endcase
+    return 0;
+  endfunction
+
+  // Section 9.2 check, done when the commit write completes
+  function bit commit_fits();
+    return shadow.fit_sum() <= sizes.num_cells;
+  endfunction
+
+endclass

@@ -1,0 +1,9 @@
+--timescale 1ns/1ps
+-f rtl/ick_tm.f
+-y rtl
++libext+.v
++incdir+dv/tb
+dv/checkers/ick_tm_checker.sv
+dv/tb/ick_tm_if.sv
+dv/tb/ick_tb_pkg.sv
+dv/tb/tb_top.sv

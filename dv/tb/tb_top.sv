@@ -1,0 +1,200 @@
+// =============================================================================
+// tb_top.sv : ick_tm testbench top level
+// =============================================================================
+
+module tb_top;
+  import ick_tb_pkg::*;
+
+  parameter int NUM_CELLS     = 4096;
+  parameter int DESC_PER_POOL = 2048;
+
+  localparam int CELL_W   = $clog2(NUM_CELLS);
+  localparam int COUNT_W  = CELL_W + 1;
+  localparam int DCOUNT_W = $clog2(2 * DESC_PER_POOL) + 1;
+  localparam int LEN_W    = 6;
+  localparam int TAG_W    = 16;
+  localparam int CFG_W    = NQ * (6 + 2 * COUNT_W) + 8 + NC * 4 * COUNT_W + 4 * COUNT_W + 3 * DCOUNT_W;
+
+  // ---------------------------------------------------------------------------
+  // Clocks
+  // ---------------------------------------------------------------------------
+  logic clk  = 1'b0;
+  logic pclk = 1'b0;
+
+  always #1.25 clk  = ~clk;
+  always #4.85 pclk = ~pclk;
+
+  ick_tm_if vif (.clk(clk), .pclk(pclk));
+
+  // ---------------------------------------------------------------------------
+  // Packed lanes
+  // ---------------------------------------------------------------------------
+  wire [2*TAG_W-1:0]        enq_tag;
+  wire [2*LEN_W-1:0]        enq_length;
+  wire [2*16-1:0]           enq_dest;
+  wire [2*3-1:0]            enq_class;
+  wire [2*4-1:0]            enq_src_port;
+  wire [2*3-1:0]            enq_src_prio;
+  wire [2*TAG_W-1:0]        dec_tag;
+  wire [2*16-1:0]           dec_admit;
+  wire [2*16*3-1:0]         dec_cause;
+  wire [2*TAG_W-1:0]        grant_tag;
+  wire [2*CELL_W-1:0]       grant_cell;
+  wire [2*4-1:0]            deq_port;
+  wire [2*3-1:0]            deq_class;
+  wire [2*CELL_W-1:0]       deq_cell;
+
+  for (genvar i = 0; i < 2; i++) begin : g_lane
+    assign enq_tag[i*TAG_W +: TAG_W]     = vif.enq_tag[i];
+    assign enq_length[i*LEN_W +: LEN_W]  = vif.enq_length[i];
+    assign enq_dest[i*16 +: 16]          = vif.enq_dest[i];
+    assign enq_class[i*3 +: 3]           = vif.enq_class[i];
+    assign enq_src_port[i*4 +: 4]        = vif.enq_src_port[i];
+    assign enq_src_prio[i*3 +: 3]        = vif.enq_src_prio[i];
+    assign vif.dec_tag[i]                = dec_tag[i*TAG_W +: TAG_W];
+    assign vif.dec_admit[i]              = dec_admit[i*16 +: 16];
+    assign vif.dec_cause[i]              = dec_cause[i*48 +: 48];
+    assign vif.grant_tag[i]              = grant_tag[i*TAG_W +: TAG_W];
+    assign vif.grant_cell[i]             = 16'(grant_cell[i*CELL_W +: CELL_W]);
+    assign vif.deq_port[i]               = deq_port[i*4 +: 4];
+    assign vif.deq_class[i]              = deq_class[i*3 +: 3];
+    assign vif.deq_cell[i]               = 16'(deq_cell[i*CELL_W +: CELL_W]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  ick_tm #(
+      .NUM_CELLS    (NUM_CELLS),
+      .DESC_PER_POOL(DESC_PER_POOL)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (vif.rst_n),
+      .pclk         (pclk),
+      .presetn      (vif.presetn),
+      .s_enq_valid  (vif.enq_valid),
+      .s_enq_ready  (vif.enq_ready),
+      .s_enq_tag    (enq_tag),
+      .s_enq_length (enq_length),
+      .s_enq_dest   (enq_dest),
+      .s_enq_class  (enq_class),
+      .s_enq_src_port(enq_src_port),
+      .s_enq_src_prio(enq_src_prio),
+      .m_dec_valid  (vif.dec_valid),
+      .m_dec_tag    (dec_tag),
+      .m_dec_admit  (dec_admit),
+      .m_dec_cause  (dec_cause),
+      .m_grant_valid(vif.grant_valid),
+      .m_grant_ready(vif.grant_ready),
+      .m_grant_tag  (grant_tag),
+      .m_grant_cell (grant_cell),
+      .m_grant_first(vif.grant_first),
+      .m_grant_last (vif.grant_last),
+      .m_deq_valid  (vif.deq_valid),
+      .m_deq_port   (deq_port),
+      .m_deq_class  (deq_class),
+      .m_deq_cell   (deq_cell),
+      .m_deq_sop    (vif.deq_sop),
+      .m_deq_eop    (vif.deq_eop),
+      .s_credit     (vif.credit),
+      .m_pause      (vif.pause),
+      .s_apb_psel   (vif.psel),
+      .s_apb_penable(vif.penable),
+      .s_apb_pwrite (vif.pwrite),
+      .s_apb_paddr  (vif.paddr),
+      .s_apb_pwdata (vif.pwdata),
+      .s_apb_pstrb  (vif.pstrb),
+      .s_apb_pprot  (vif.pprot),
+      .s_apb_prdata (vif.prdata),
+      .s_apb_pready (vif.pready),
+      .s_apb_pslverr(vif.pslverr)
+  );
+
+  bind ick_tm ick_tm_checker #(
+      .NUM_CELLS    (NUM_CELLS),
+      .DESC_PER_POOL(DESC_PER_POOL)
+  ) u_checker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .presetn       (presetn),
+      .pclk          (pclk),
+      .s_enq_valid   (s_enq_valid),
+      .s_enq_ready   (s_enq_ready),
+      .s_enq_tag     (s_enq_tag),
+      .s_enq_length  (s_enq_length),
+      .s_enq_dest    (s_enq_dest),
+      .s_enq_class   (s_enq_class),
+      .s_enq_src_port(s_enq_src_port),
+      .s_enq_src_prio(s_enq_src_prio),
+      .m_dec_valid   (m_dec_valid),
+      .m_dec_tag     (m_dec_tag),
+      .m_dec_admit   (m_dec_admit),
+      .m_grant_valid (m_grant_valid),
+      .m_grant_ready (m_grant_ready),
+      .m_grant_tag   (m_grant_tag),
+      .m_grant_cell  (m_grant_cell),
+      .m_grant_first (m_grant_first),
+      .m_grant_last  (m_grant_last),
+      .m_deq_valid   (m_deq_valid),
+      .m_deq_port    (m_deq_port),
+      .m_deq_class   (m_deq_class),
+      .m_deq_cell    (m_deq_cell),
+      .m_deq_sop     (m_deq_sop),
+      .m_deq_eop     (m_deq_eop),
+      .m_pause       (m_pause),
+      .s_apb_pready  (s_apb_pready),
+      .s_apb_pslverr (s_apb_pslverr),
+      .obs_free_cells(obs_free_cells),
+      .init_done     (init_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Observation nets
+  // ---------------------------------------------------------------------------
+  for (genvar q = 0; q < NQ; q++) begin : g_obs
+    assign vif.obs_queue_count[q]    = 17'(dut.obs_queue_count[q*COUNT_W +: COUNT_W]);
+    assign vif.obs_group_shared[q]   = 17'(dut.obs_group_shared[q*COUNT_W +: COUNT_W]);
+    assign vif.obs_group_headroom[q] = 17'(dut.obs_group_headroom[q*COUNT_W +: COUNT_W]);
+  end
+
+  assign vif.obs_buffer_used   = 17'(dut.obs_buffer_used);
+  assign vif.obs_shared_used   = 17'(dut.obs_shared_used);
+  assign vif.obs_headroom_used = 17'(dut.obs_headroom_used);
+  assign vif.obs_desc_used     = 17'(dut.obs_desc_used);
+  assign vif.obs_free_cells    = 17'(dut.obs_free_cells);
+  assign vif.init_done         = dut.init_done;
+
+  // Shadowed settings only, to find the edge at which a commit lands
+  wire [CFG_W-1:0] cfg_active = {
+      dut.cfg_policy, dut.cfg_alpha, dut.cfg_min, dut.cfg_max, dut.cfg_shared_size,
+      dut.cfg_desc_reserve, dut.cfg_lossless, dut.cfg_group_limit, dut.cfg_headroom_limit,
+      dut.cfg_xoff, dut.cfg_xon, dut.cfg_headroom_size, dut.cfg_shared_xoff_margin,
+      dut.cfg_shared_xon_margin, dut.cfg_desc_xoff_margin, dut.cfg_desc_xon_margin};
+  logic [CFG_W-1:0] cfg_last;
+
+  always @(posedge clk) cfg_last <= cfg_active;
+  assign vif.cfg_changed = vif.rst_n && (cfg_active != cfg_last);
+
+  // ---------------------------------------------------------------------------
+  // Test selection and watchdog
+  // ---------------------------------------------------------------------------
+  ick_env   env;
+  ick_tests tests;
+
+  initial begin
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    env   = new(vif, NUM_CELLS, DESC_PER_POOL);
+    tests = new(env);
+    tests.run(name);
+    $finish;
+  end
+
+  initial begin
+    longint limit;
+    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 400000;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog: test ran %0d cycles", limit);
+  end
+
+endmodule
