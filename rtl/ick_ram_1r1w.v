@@ -12,16 +12,16 @@ module ick_ram_1r1w #(
     input  wire              clk,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [WIDTH-1:0]  wr_data,
+    input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output wire [WIDTH-1:0]  rd_data
+    output wire [ WIDTH-1:0] rd_data
 );
 
-  localparam MACRO_DEPTH  = 128;
-  localparam MACRO_WIDTH  = 64;
+  localparam MACRO_DEPTH = 128;
+  localparam MACRO_WIDTH = 64;
   localparam MACRO_ADDR_W = 7;
-  localparam FLOP_BITS    = 4096;
+  localparam FLOP_BITS = 4096;
 
 `ifdef ICK_USE_MACROS
   localparam USE_MACROS = (DEPTH * WIDTH > FLOP_BITS);
@@ -34,20 +34,24 @@ module ick_ram_1r1w #(
       // -----------------------------------------------------------------------
       // Tiled register-file macros
       // -----------------------------------------------------------------------
-      localparam ROWS     = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-      localparam COLS     = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-      localparam ROW_W    = (ROWS > 1) ? $clog2(ROWS) : 1;
-      localparam PAD_W    = COLS * MACRO_WIDTH;
+      localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+      localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+      localparam PAD_W = COLS * MACRO_WIDTH;
 
       localparam FULL_ADDR_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
 
-      wire [PAD_W-1:0]          wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
-      wire [FULL_ADDR_W-1:0]    wr_addr_full = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
-      wire [FULL_ADDR_W-1:0]    rd_addr_full = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
-      wire [ROWS*PAD_W-1:0]     row_data;
-      wire [ROW_W-1:0]          wr_row;
-      wire [ROW_W-1:0]          rd_row;
-      reg  [ROW_W-1:0]          rd_row_reg;
+      wire [      PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+      wire [FULL_ADDR_W-1:0] wr_addr_full = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
+      wire [FULL_ADDR_W-1:0] rd_addr_full = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+      localparam ROW_SLOTS = 1 << ROW_W;
+
+      // Row slots past the last macro read as zero, so the output select
+      // stays within the vector for any depth
+      wire [ROW_SLOTS*PAD_W-1:0] row_data;
+      wire [          ROW_W-1:0] wr_row;
+      wire [          ROW_W-1:0] rd_row;
+      reg  [          ROW_W-1:0] rd_row_reg;
 
       if (ROWS > 1) begin : g_rows
         assign wr_row = wr_addr_full[FULL_ADDR_W-1:MACRO_ADDR_W];
@@ -79,12 +83,16 @@ module ick_ram_1r1w #(
         end
       end
 
+      if (ROW_SLOTS > ROWS) begin : g_spare_rows
+        assign row_data[ROW_SLOTS*PAD_W-1:ROWS*PAD_W] = {((ROW_SLOTS - ROWS) * PAD_W) {1'b0}};
+      end
+
       assign rd_data = row_data[rd_row_reg*PAD_W+:WIDTH];
     end else begin : g_flops
       // -----------------------------------------------------------------------
       // Behavioural array
       // -----------------------------------------------------------------------
-      reg [WIDTH-1:0] mem      [0:DEPTH-1];
+      reg [WIDTH-1:0] mem         [0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_reg;
 
       always @(posedge clk) begin

@@ -43,7 +43,8 @@ module ick_registers_config #(
   localparam FIELD_W = 3;
   localparam SUM_W = COUNT_W + QUEUE_W + 2;
 
-  localparam [COUNT_W-1:0] CELLS_RESET = NUM_CELLS;
+  localparam [COUNT_W-1:0] CELLS_RESET = NUM_CELLS[COUNT_W-1:0];
+  localparam [SUM_W-1:0] SUM_LIMIT = NUM_CELLS[SUM_W-1:0];
   localparam [ALPHA_W-1:0] ALPHA_RESET = `ICK_ALPHA_ONE;
   localparam [QUANTUM_W-1:0] QUANTUM_RESET = 8'd64;
   localparam [CREDIT_W-1:0] CREDIT_RESET = 8'd32;
@@ -434,7 +435,7 @@ module ick_registers_config #(
           else if (!sweep_term_valid_reg) commit_state_reg <= COMMIT_CHECK;
         end
         COMMIT_CHECK: begin
-          if (sweep_sum_reg <= NUM_CELLS) begin
+          if (sweep_sum_reg <= SUM_LIMIT) begin
             commit_state_reg <= COMMIT_APPLY;
           end else begin
             commit_state_reg   <= COMMIT_IDLE;

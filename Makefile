@@ -1,0 +1,145 @@
+# =============================================================================
+# Makefile : lint, simulation, synthesis, layout and sign-off checks
+# =============================================================================
+
+SHELL          := bash
+.SHELLFLAGS    := -eu -o pipefail -c
+.DEFAULT_GOAL  := test
+
+include tools/tools.mk
+
+RTL_LIST       ?= rtl/ick_tm.f
+LAYOUT_PARAMS  := -GNUM_CELLS=4096 -GDESC_PER_POOL=2048
+MACRO_MODEL    := syn/models/fakeregfile_128x64.v
+CHECKERS       := $(sort $(wildcard dv/checkers/*.sv))
+TESTS          ?=
+UNIT           ?=
+
+export TMPDIR  := /tmp
+
+.PHONY: check-tools lint lint-verilator lint-slang lint-checkers test elab synth synth-unit pnr \
+        coverage formal mutants clean
+
+# -----------------------------------------------------------------------------
+# Tools on PATH
+# -----------------------------------------------------------------------------
+check-tools:
+	@missing=0; \
+	for tool in $(CI_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool is not on PATH"; missing=1; }; \
+	done; \
+	test $$missing -eq 0
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+# Each shipped build is linted: product and layout sizes, with and without
+# the register-file macros.
+LINT_BUILDS    := product layout product-macros layout-macros
+LINT_ARGS_product        :=
+LINT_ARGS_layout         := $(LAYOUT_PARAMS)
+LINT_ARGS_product-macros := +define+ICK_USE_MACROS $(MACRO_MODEL)
+LINT_ARGS_layout-macros  := +define+ICK_USE_MACROS $(MACRO_MODEL) $(LAYOUT_PARAMS)
+
+# A failed build leaves its name as the last line of its log.
+lint_report = failed=""; \
+	for build in $(LINT_BUILDS); do \
+	  log=build/lint/$(1)-$$build.log; \
+	  echo "$(1) lint: $$build"; \
+	  if [[ $$(tail -n 1 $$log) == $$build ]]; then \
+	    sed '$$d' $$log; failed="$$failed $$build"; \
+	  fi; \
+	done; \
+	test -z "$$failed" || { echo "$(1) lint failed:$$failed"; exit 1; }
+
+lint: lint-verilator lint-slang
+
+# The builds are linted side by side, each into its own log.
+lint-verilator:
+	@mkdir -p build/lint
+	@$(foreach build,$(LINT_BUILDS), \
+	  verilator --lint-only --quiet -Wall --top-module ick_tm syn/lint_waivers.vlt \
+	    -f $(RTL_LIST) $(LINT_ARGS_$(build)) >build/lint/verilator-$(build).log 2>&1 \
+	    || echo "$(build)" >>build/lint/verilator-$(build).log & ) wait
+	@$(call lint_report,verilator)
+
+lint-slang:
+	@mkdir -p build/lint
+	@$(foreach build,$(LINT_BUILDS), \
+	  slang --quiet --top ick_tm -Wextra -Werror -f syn/slang_waivers.f \
+	    -f $(RTL_LIST) $(LINT_ARGS_$(build)) >build/lint/slang-$(build).log 2>&1 \
+	    || echo "$(build)" >>build/lint/slang-$(build).log & ) wait
+	@$(call lint_report,slang)
+
+# The bound checkers join lint once they are free of warnings.
+lint-checkers:
+	@echo "verilator lint: product with checkers"
+	@verilator --lint-only --quiet -Wall --top-module ick_tm syn/lint_waivers.vlt \
+	  -f $(RTL_LIST) $(CHECKERS)
+	@echo "slang lint: product with checkers"
+	@slang --quiet --top ick_tm -Wextra -Werror -f syn/slang_waivers.f -f $(RTL_LIST) $(CHECKERS)
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+test:
+	@$(TEST_RUN) $(TESTS)
+
+# -----------------------------------------------------------------------------
+# Elaboration check
+# -----------------------------------------------------------------------------
+elab:
+	@echo "elaboration: product"
+	@$(ELAB_RUN) -f $(RTL_LIST)
+	@echo "elaboration: product with macros"
+	@$(ELAB_RUN) -D ICK_USE_MACROS $(ELAB_MACROS) -f $(RTL_LIST)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+synth:
+	@$(SYNTH_RUN) product
+	@$(SYNTH_RUN) layout
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; exit 2; }
+	@$(SYNTH_RUN) unit $(UNIT)
+
+# -----------------------------------------------------------------------------
+# Layout, equivalence and gate-level test (not in CI)
+# -----------------------------------------------------------------------------
+pnr:
+	@$(PNR_RUN)
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+coverage:
+	@tools/coverage $(TESTS)
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+formal:
+	@proofs="$(wildcard formal/*.sby)"; \
+	test -n "$$proofs" || { echo "formal: no proof in formal/"; exit 1; }; \
+	mkdir -p build/formal; failed=0; \
+	for proof in $$proofs; do \
+	  name=$$(basename $$proof .sby); \
+	  if (cd formal && sby -f --prefix $(CURDIR)/build/formal/$$name $$name.sby) >build/formal/$$name.log 2>&1; then \
+	    echo "PASS   $$name"; \
+	  else \
+	    status=$$(grep -o 'DONE ([A-Z]*' build/formal/$$name.log | tail -n 1 | cut -c7- || true); \
+	    echo "FAIL   $$name $${status:-ERROR} (build/formal/$$name.log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	test $$failed -eq 0
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+mutants:
+	@dv/mutants/run
+
+clean:
+	rm -rf build

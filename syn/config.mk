@@ -1,0 +1,39 @@
+# =============================================================================
+# config.mk : layout of ick_tm at the layout size, ASAP7
+# =============================================================================
+
+ICK_ROOT               := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = ick_tm
+export DESIGN_NICKNAME  = ick_tm
+
+# -----------------------------------------------------------------------------
+# Netlist and constraints
+# -----------------------------------------------------------------------------
+# The flow starts from the synthesized layout-size netlist.
+export SYNTH_NETLIST_FILES = $(ICK_ROOT)/build/pnr/synth/synth.v
+export SDC_FILE            = $(ICK_ROOT)/syn/constraints.sdc
+
+# -----------------------------------------------------------------------------
+# Corners and register-file macros
+# -----------------------------------------------------------------------------
+export CORNER           = WC
+export CORNERS          = WC BC
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The macros have no GDS of their own.
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN      = 2
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT  = 100
