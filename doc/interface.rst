@@ -223,8 +223,12 @@ of one packet in order, with ``m_grant_first`` on the first and
 ``m_grant_last`` on the last (both on a one-cell packet). Dropped packets get
 no grants. While ``m_grant_valid`` is high and ``m_grant_ready`` is low, the
 outputs hold. A lane offers a pointer on every cycle that it has an admitted
-cell to grant and a pointer for it, with no gap between packets. The first
-grant of a packet comes no earlier than cycle ``t + 5``.
+cell to grant and a pointer for it, with no gap between packets, as long as
+the queue appends of section 4.2 keep up with the packets the lane completes.
+When the appends fall behind, the last cell of a packet waits until an
+earlier packet of the lane has been taken for appending. The first grant of a
+packet comes no earlier than cycle ``t + 5``, and exactly then when the lane
+is idle and a pointer is free.
 
 A pointer is never granted again until it has been released. When one free
 pointer can serve one of two waiting lanes, the lanes take turns.

@@ -84,6 +84,11 @@ module ick_grant_engine #(
   // read on every cycle that the lane could start it, which keeps the read off
   // the allocation path. A packet's last cell is taken before the lane can
   // read again, so the read data is still that packet's at completion.
+  //
+  // A record that arrives at an empty buffer is started in its arrival cycle,
+  // so its first grant is not held back by the buffer write. Its RAM row is
+  // written in that same cycle and cannot be read yet, so the rest of the
+  // record is caught in a forwarding register instead.
   reg [HEAD_W-1:0] head_mem[0:REC_DEPTH-1];
   reg [REC_PTR_W-1:0] rec_wr_ptr_reg;
   reg [REC_PTR_W-1:0] rec_rd_ptr_reg;
@@ -91,12 +96,19 @@ module ick_grant_engine #(
   reg [REC_PTR_W:0] rec_count_next;
   reg rec_credit_reg;
 
+  reg forward_valid_reg;
+  reg [PAYLOAD_W-1:0] forward_payload_reg;
+
   wire [FIELDS_W-1:0] fields;
+  wire [PAYLOAD_W-1:0] ram_payload;
   wire [PAYLOAD_W-1:0] payload;
-  wire [HEAD_W-1:0] head = head_mem[rec_rd_ptr_reg];
+  wire [PAYLOAD_W-1:0] rec_payload;
+  wire buffered = (rec_count_reg != {(REC_PTR_W + 1) {1'b0}});
+  wire [HEAD_W-1:0] rec_head = {rec_tag, rec_length, rec_length == 1};
+  wire [HEAD_W-1:0] head = buffered ? head_mem[rec_rd_ptr_reg] : rec_head;
   wire head_single = head[0];
   wire [LEN_W-1:0] head_length = head[1+:LEN_W];
-  wire head_valid = (rec_count_reg != {(REC_PTR_W + 1) {1'b0}});
+  wire head_valid = buffered || rec_valid;
 
   // ---------------------------------------------------------------------------
   // Packet being granted
@@ -149,7 +161,9 @@ module ick_grant_engine #(
                                     {{(CMP_COUNT_W - 1) {1'b0}}, grant_valid_reg && grant_last_reg};
   wire cmp_room = !next_last || (cmp_owed < CMP_DEPTH);
   wire start = alloc_grant && next_first;
-  wire payload_read = next_first && head_valid && (!grant_valid_reg || m_grant_ready);
+  wire start_slot = next_first && (!grant_valid_reg || m_grant_ready);
+  wire payload_read = start_slot && buffered;
+  wire payload_forward = start_slot && !buffered && rec_valid;
 
   // The allocator adds the grant register state to this request itself
   assign alloc_want  = has_cell && cmp_room;
@@ -211,7 +225,7 @@ module ick_grant_engine #(
       .wr_data(rec_seq),
       .rd_en  (payload_read),
       .rd_addr(rec_rd_ptr_reg),
-      .rd_data(payload[SEQ_LSB+:NUM_PORTS*SEQ_W])
+      .rd_data(ram_payload[SEQ_LSB+:NUM_PORTS*SEQ_W])
   );
 
   ick_ram_1r1w #(
@@ -227,8 +241,13 @@ module ick_grant_engine #(
       .rd_data(fields)
   );
 
-  assign payload[CLASS_LSB+:PAYLOAD_W-CLASS_LSB] = fields[FIELDS_W-1:SEQ_LSB];
-  assign payload[0+:SEQ_LSB] = fields[0+:SEQ_LSB];
+  assign ram_payload[CLASS_LSB+:PAYLOAD_W-CLASS_LSB] = fields[FIELDS_W-1:SEQ_LSB];
+  assign ram_payload[0+:SEQ_LSB] = fields[0+:SEQ_LSB];
+
+  assign rec_payload = {
+    rec_length, rec_dest, rec_class, rec_seq, rec_charge, rec_group, rec_copies
+  };
+  assign payload = forward_valid_reg ? forward_payload_reg : ram_payload;
 
   // ---------------------------------------------------------------------------
   // Control registers
@@ -246,6 +265,7 @@ module ick_grant_engine #(
       pending_valid_reg <= 1'b0;
       lnk_valid_reg     <= 1'b0;
       cmp_count_reg     <= {CMP_COUNT_W{1'b0}};
+      forward_valid_reg <= 1'b0;
     end else begin
       rec_wr_ptr_reg <= rec_wr_ptr_reg + {{(REC_PTR_W - 1) {1'b0}}, rec_valid};
       rec_rd_ptr_reg <= rec_rd_ptr_reg + {{(REC_PTR_W - 1) {1'b0}}, start};
@@ -260,6 +280,8 @@ module ick_grant_engine #(
       if (taken) pending_valid_reg <= !grant_last_reg;
       lnk_valid_reg <= taken && !grant_first_reg;
       cmp_count_reg <= cmp_count_next;
+      if (payload_forward) forward_valid_reg <= 1'b1;
+      else if (payload_read) forward_valid_reg <= 1'b0;
     end
   end
 
@@ -268,7 +290,8 @@ module ick_grant_engine #(
   // ---------------------------------------------------------------------------
   integer entry;
   always @(posedge clk) begin
-    if (rec_valid) head_mem[rec_wr_ptr_reg] <= {rec_tag, rec_length, rec_length == 1};
+    if (rec_valid) head_mem[rec_wr_ptr_reg] <= rec_head;
+    if (payload_forward) forward_payload_reg <= rec_payload;
     if (start) begin
       info_tag_reg        <= head[1+LEN_W+:TAG_W];
       info_first_cell_reg <= alloc_cell;

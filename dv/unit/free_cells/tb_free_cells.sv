@@ -316,7 +316,7 @@ module tb_free_cells #(
     if (check_gaps) begin
       for (int lane = 0; lane < LANES; lane++) begin
         logic backlog = (built[lane] != 0) ||
-            (sent_q[lane].size() != 0 && sent_q[lane][0].sent + 2 <= cycle);
+            (sent_q[lane].size() != 0 && sent_q[lane][0].sent + 1 <= cycle);
         if (backlog && !m_grant_valid[lane]) fail($sformatf("lane %0d grant gap", lane));
       end
     end
@@ -648,6 +648,17 @@ module tb_free_cells #(
         same_bank_pct = 50;
         min_len = 1;
         max_len = 4;
+        check_gaps = 1;
+        run_random(8000);
+        check_gaps = 0;
+      end
+      "sparse_records": begin
+        ready_pct = 100;
+        cmp_pct = 100;
+        send_pct = 40;
+        release_pct = 100;
+        min_len = 1;
+        max_len = 2;
         check_gaps = 1;
         run_random(8000);
         check_gaps = 0;
