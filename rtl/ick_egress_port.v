@@ -54,19 +54,26 @@ module ick_egress_port #(
   // ===========================================================================
   // Credits
   // ===========================================================================
-  reg [CREDIT_W-1:0] credit_reg;
-  reg credit_overflow_reg;
-  wire [  CREDIT_W:0] credit_sum = {1'b0, credit_reg} + {{CREDIT_W{1'b0}}, s_credit} -
-      {{CREDIT_W{1'b0}}, head_pop};
-  wire credit_saturate = credit_sum > {1'b0, cfg_credit_limit};
+  // Both outcomes are formed ahead of head_pop, which arrives late from the
+  // dequeue arbiter and only selects between them. A pop implies a credit, so
+  // the spent count never wraps.
+  reg  [CREDIT_W-1:0] credit_reg;
+  reg                 credit_overflow_reg;
+  wire [  CREDIT_W:0] credit_limit = {1'b0, cfg_credit_limit};
+  wire [  CREDIT_W:0] credit_kept = {1'b0, credit_reg} + {{CREDIT_W{1'b0}}, s_credit};
+  wire [  CREDIT_W:0] credit_spent = credit_kept - 1'b1;
+  wire                kept_saturate = credit_kept > credit_limit;
+  wire                spent_saturate = credit_spent > credit_limit;
+  wire [CREDIT_W-1:0] kept_next = kept_saturate ? cfg_credit_limit : credit_kept[CREDIT_W-1:0];
+  wire [CREDIT_W-1:0] spent_next = spent_saturate ? cfg_credit_limit : credit_spent[CREDIT_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       credit_reg          <= {CREDIT_W{1'b0}};
       credit_overflow_reg <= 1'b0;
     end else begin
-      credit_reg          <= credit_saturate ? cfg_credit_limit : credit_sum[CREDIT_W-1:0];
-      credit_overflow_reg <= credit_saturate;
+      credit_reg          <= head_pop ? spent_next : kept_next;
+      credit_overflow_reg <= head_pop ? spent_saturate : kept_saturate;
     end
   end
 
@@ -77,6 +84,7 @@ module ick_egress_port #(
   // ===========================================================================
   reg  [1:0] packets_reg;
   wire       eop_pop = head_pop && head_eop;
+  wire       pick_enable = (packets_reg < PACKET_SLOTS) && (credit_reg != {CREDIT_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) packets_reg <= 2'd0;
@@ -95,7 +103,7 @@ module ick_egress_port #(
       .cfg_level  (cfg_level),
       .cfg_quantum(cfg_quantum),
       .q_ready    (q_ready),
-      .step_enable(packets_reg < PACKET_SLOTS),
+      .pick_enable(pick_enable),
       .pick_valid (pick_valid),
       .pick_class (pick_class),
       .pick_grant (pick_grant),

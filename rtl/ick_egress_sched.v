@@ -11,7 +11,7 @@ module ick_egress_sched #(
     input  wire [  NUM_CLASSES*LEVEL_W-1:0] cfg_level,
     input  wire [NUM_CLASSES*QUANTUM_W-1:0] cfg_quantum,
     input  wire [          NUM_CLASSES-1:0] q_ready,
-    input  wire                             step_enable,
+    input  wire                             pick_enable,
     output wire                             pick_valid,
     output wire [              CLASS_W-1:0] pick_class,
     input  wire                             pick_grant,
@@ -21,18 +21,50 @@ module ick_egress_sched #(
 
   localparam NUM_LEVELS = 1 << LEVEL_W;
   localparam DEFICIT_W = `ICK_DEFICIT_W;
+  localparam SETTLE_CYCLES = 4;
+  localparam SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
-  integer                   class_index;
-  integer                   level_index;
+  integer                      class_index;
+  integer                      level_index;
 
   // ===========================================================================
-  // Stage 1: lowest level with a ready queue
+  // Scheduler state
   // ===========================================================================
-  reg     [ NUM_LEVELS-1:0] level_ready;
-  reg     [    LEVEL_W-1:0] top_level;
-  reg     [NUM_CLASSES-1:0] top_mask;
-  reg     [NUM_CLASSES-1:0] top_mask_reg;
-  reg     [    LEVEL_W-1:0] top_level_reg;
+  reg signed [  DEFICIT_W-1:0] deficit_reg      [0:NUM_CLASSES-1];
+  reg        [    CLASS_W-1:0] pointer_reg      [ 0:NUM_LEVELS-1];
+  reg                          pick_valid_reg;
+  reg        [    CLASS_W-1:0] pick_class_reg;
+  reg        [    LEVEL_W-1:0] pick_level_reg;
+  reg                          refresh_reg;
+  reg        [NUM_CLASSES-1:0] refresh_mask_reg;
+
+  // ===========================================================================
+  // Step qualification
+  // ===========================================================================
+  // The queue manager holds a removed queue's q_ready low until the fourth
+  // cycle after the removal while it refills the head. A step is therefore
+  // taken only once that many cycles have passed, so the deficit round robin
+  // never sees the served queue as empty. The cycle after a refresh step is
+  // skipped while the deficits are updated.
+  reg        [   SETTLE_W-1:0] settle_reg;
+  wire                         settled;
+  wire                         step;
+
+  assign settled = settle_reg == {SETTLE_W{1'b0}};
+  assign step    = pick_enable && settled && !pick_valid_reg && !refresh_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) settle_reg <= {SETTLE_W{1'b0}};
+    else if (pick_grant) settle_reg <= SETTLE_CYCLES[SETTLE_W-1:0];
+    else if (!settled) settle_reg <= settle_reg - 1'b1;
+  end
+
+  // ===========================================================================
+  // Lowest level with a ready queue
+  // ===========================================================================
+  reg [ NUM_LEVELS-1:0] level_ready;
+  reg [    LEVEL_W-1:0] top_level;
+  reg [NUM_CLASSES-1:0] top_mask;
 
   always @* begin
     level_ready = {NUM_LEVELS{1'b0}};
@@ -57,37 +89,21 @@ module ick_egress_sched #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      top_mask_reg  <= {NUM_CLASSES{1'b0}};
-      top_level_reg <= {LEVEL_W{1'b0}};
-    end else begin
-      top_mask_reg  <= top_mask;
-      top_level_reg <= top_level;
-    end
-  end
-
   // ===========================================================================
-  // Stage 2: deficit round robin within the level
+  // Deficit round robin within the level
   // ===========================================================================
-  reg signed [    DEFICIT_W-1:0] deficit_reg                                [0:NUM_CLASSES-1];
-  reg        [      CLASS_W-1:0] pointer_reg                                [ 0:NUM_LEVELS-1];
-  reg                            pick_valid_reg;
-  reg        [      CLASS_W-1:0] pick_class_reg;
-  reg        [      LEVEL_W-1:0] pick_level_reg;
-  reg                            inflight_reg;
-
-  wire       [  NUM_CLASSES-1:0] level_ready_now = top_mask_reg & q_ready;
-  reg        [  NUM_CLASSES-1:0] eligible;
-  wire       [      CLASS_W-1:0] level_pointer = pointer_reg[top_level_reg];
-  reg        [2*NUM_CLASSES-1:0] search;
-  reg                            winner_found;
-  reg        [      CLASS_W-1:0] winner;
-  wire                           step;
+  reg  [  NUM_CLASSES-1:0] positive;
+  reg  [  NUM_CLASSES-1:0] eligible;
+  wire [      CLASS_W-1:0] level_pointer = pointer_reg[top_level];
+  reg  [2*NUM_CLASSES-1:0] search;
+  reg                      winner_found;
+  reg  [      CLASS_W-1:0] winner;
+  wire                     refresh = step && !winner_found && (|top_mask);
 
   always @* begin
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
-      eligible[class_index] = level_ready_now[class_index] && (deficit_reg[class_index] > 0);
+      positive[class_index] = deficit_reg[class_index] > 0;
+      eligible[class_index] = top_mask[class_index] && positive[class_index];
     end
   end
 
@@ -110,35 +126,40 @@ module ick_egress_sched #(
     end
   end
 
-  assign step = step_enable && !pick_valid_reg && !inflight_reg && !desc_valid &&
-      (|level_ready_now);
-
   // ---------------------------------------------------------------------------
-  // Pick and removal tracking
+  // Pick
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
       pick_valid_reg <= 1'b0;
       pick_class_reg <= {CLASS_W{1'b0}};
       pick_level_reg <= {LEVEL_W{1'b0}};
-      inflight_reg   <= 1'b0;
     end else begin
       if (step && winner_found) begin
         pick_valid_reg <= 1'b1;
         pick_class_reg <= winner;
-        pick_level_reg <= top_level_reg;
+        pick_level_reg <= top_level;
       end else if (pick_grant) begin
         pick_valid_reg <= 1'b0;
       end
-
-      if (pick_grant) inflight_reg <= 1'b1;
-      else if (desc_valid) inflight_reg <= 1'b0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Deficits and level pointers
   // ---------------------------------------------------------------------------
+  // A refresh is applied in the cycle after its step, to keep the level
+  // selection off the deficit adders.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refresh_reg      <= 1'b0;
+      refresh_mask_reg <= {NUM_CLASSES{1'b0}};
+    end else begin
+      refresh_reg      <= refresh;
+      refresh_mask_reg <= top_mask;
+    end
+  end
+
   wire signed [DEFICIT_W-1:0] picked_deficit = deficit_reg[pick_class_reg];
   wire signed [DEFICIT_W-1:0] charged_deficit = picked_deficit - $signed(
       {{(DEFICIT_W - LEN_W) {1'b0}}, desc_length}
@@ -156,10 +177,9 @@ module ick_egress_sched #(
       deficit_reg[pick_class_reg] <= charged_deficit;
       if (charged_deficit > 0) pointer_reg[pick_level_reg] <= pick_class_reg;
       else pointer_reg[pick_level_reg] <= pick_class_reg + 1'b1;
-    end else if (step && !winner_found) begin
-      // Quantum refresh, a step without a pick
+    end else if (refresh_reg) begin
       for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
-        if (level_ready_now[class_index]) begin
+        if (refresh_mask_reg[class_index]) begin
           deficit_reg[class_index] <= deficit_reg[class_index] + $signed(
               {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cfg_quantum[class_index*QUANTUM_W+:QUANTUM_W]});
         end

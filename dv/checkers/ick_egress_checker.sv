@@ -65,6 +65,30 @@ module ick_egress_checker #(
       (rm_valid == 2'b11) |-> (rm_queue[0+:QUEUE_W] != rm_queue[QUEUE_W+:QUEUE_W]))
   else $error("both removal lanes name one queue");
 
+  // The port schedulers rely on a queue staying ready until it is removed from
+  logic [NUM_QUEUES-1:0] removed;
+  logic [NUM_QUEUES-1:0] removed_reg;
+  logic [NUM_QUEUES-1:0] q_ready_reg;
+  logic                  history_reg;
+
+  always_comb begin
+    removed = '0;
+    for (int index = 0; index < `ICK_LANES; index++) begin
+      if (rm_valid[index]) removed[rm_queue[index*QUEUE_W+:QUEUE_W]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) history_reg <= 1'b0;
+    else history_reg <= 1'b1;
+    removed_reg <= removed;
+    q_ready_reg <= q_ready;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      history_reg |-> (q_ready_reg & ~q_ready & ~removed_reg) == '0)
+  else $error("q_ready fell on queues %h without a removal", q_ready_reg & ~q_ready & ~removed_reg);
+
   // ===========================================================================
   // Link reads
   // ===========================================================================
@@ -225,6 +249,13 @@ module ick_egress_port_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) link_req && !link_grant |=> link_req)
   else $error("link request withdrawn before its grant");
 
+  // A pick needs a credit and room for one more packet
+  logic pick_allowed;
+  assign pick_allowed = (credit_reg != 0) && (packets_reg < PACKET_SLOTS);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(pick_valid) |-> $past(pick_allowed))
+  else $error("pick raised without a credit or without room in the engine");
+
   // ---------------------------------------------------------------------------
   // Credits
   // ---------------------------------------------------------------------------
@@ -284,9 +315,13 @@ module ick_egress_sched_checker #(
     input logic signed [`ICK_DEFICIT_W-1:0] picked_deficit,
     input logic signed [`ICK_DEFICIT_W-1:0] charged_deficit,
     input logic                             desc_valid,
+    input logic                             step,
     input logic                             pick_valid,
     input logic                             pick_grant
 );
+
+  // The removal follows its grant by one cycle, then q_ready needs four more
+  localparam SETTLE_GAP = 5;
 
   // A pick is charged only while its deficit is positive
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> (picked_deficit > 0))
@@ -298,6 +333,15 @@ module ick_egress_sched_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) pick_grant |-> pick_valid)
   else $error("removal grant without a pick");
+
+  // ---------------------------------------------------------------------------
+  // Pick rule
+  // ---------------------------------------------------------------------------
+  assert property (@(posedge clk) disable iff (!rst_n) pick_grant |=> !pick_valid [* SETTLE_GAP])
+  else $error("next pick raised before the removed queue's readiness settled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(desc_valid && step))
+  else $error("deficit charge and scheduling step in one cycle");
 
 endmodule
 
@@ -313,6 +357,7 @@ bind ick_egress_sched ick_egress_sched_checker #(
     .picked_deficit (picked_deficit),
     .charged_deficit(charged_deficit),
     .desc_valid     (desc_valid),
+    .step           (step),
     .pick_valid     (pick_valid),
     .pick_grant     (pick_grant)
 );

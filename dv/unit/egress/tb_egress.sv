@@ -31,6 +31,7 @@ module tb_egress;
   localparam int NUM_LEVELS = 1 << LEVEL_W;
   localparam int MAX_PACKETS = 8192;
   localparam int RELEASE_LATENCY = `ICK_RELEASE_LATENCY;
+  localparam int REFILL_CYCLES = 3;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -112,6 +113,7 @@ module tb_egress;
   int     credit_percent = 100;
   int     credit_limit = 255;
   int     ready_delay_max = 3;
+  int     refill_miss_percent = 25;
   int     level_mode = 0;
   int     quantum_min = 1;
   int     quantum_max = 16;
@@ -120,6 +122,8 @@ module tb_egress;
   bit     full_rate_check = 1'b0;
   int     warmup_cycles = 400;
   bit     share_check = 1'b0;
+  int     share_quanta             [          $];
+  bit     credit_directed = 1'b0;
   int     reset_at_a = -1;
   int     reset_at_b = -1;
   int     watchdog_cycles = 200000;
@@ -176,6 +180,11 @@ module tb_egress;
   longint overflow_pulses = 0;
   longint same_cell_pairs = 0;
   longint multicast_pairs = 0;
+
+  int     low_class                [  NUM_PORTS];
+  int     high_class               [  NUM_PORTS];
+  int     first_removed_class      [  NUM_PORTS];
+  int     first_sent_class         [  NUM_PORTS];
 
   function automatic int level_of(int queue);
     return int'(cfg_level[queue*LEVEL_W+:LEVEL_W]);
@@ -341,6 +350,7 @@ module tb_egress;
       fail($sformatf("port %0d side information differs from the descriptor", port));
     end
 
+    if (first_sent_class[port] < 0) first_sent_class[port] = class_index;
     sent_cells[port*NUM_CLASSES+class_index]++;
     queued_cells--;
     cells_sent++;
@@ -410,8 +420,15 @@ module tb_egress;
     expect_list[port].push_back(id);
     expect_class[port].push_back(queue % NUM_CLASSES);
     last_arrival[port] = cycle + 1;
+    if (first_removed_class[port] < 0) first_removed_class[port] = queue % NUM_CLASSES;
+
+    // The queue manager keeps q_ready low for three cycles while it refills
+    // the head. A head that is not yet cached adds a random delay.
     ready_now[queue] = 1'b0;
-    ready_at[queue] = cycle + 2 + rand_range(0, ready_delay_max);
+    ready_at[queue]  = cycle + REFILL_CYCLES + 1;
+    if (rand_range(1, 100) <= refill_miss_percent) begin
+      ready_at[queue] += rand_range(1, ready_delay_max);
+    end
     removed_cells[queue] += pkt_length[id];
     packets_removed++;
   endtask
@@ -551,34 +568,28 @@ module tb_egress;
         if (level_of(port * NUM_CLASSES + index) < top) top = level_of(port * NUM_CLASSES + index);
       end
       for (int index = 0; index < NUM_LEVELS; index++) pointer[index] = 0;
-      // A queue whose packets have all been taken counts as not ready
+      // Every queue of the top level stays backlogged, so it is always ready.
+      // Where the model runs past the packets made for a queue, the unit
+      // under-served it and the model goes on with fresh random lengths.
       while (model_total < dut_total) begin
         int pick = -1;
-        bit any_ready = 1'b0;
         for (int step = 0; step < NUM_CLASSES && pick < 0; step++) begin
           int index = (pointer[top] + step) % NUM_CLASSES;
           int queue = port * NUM_CLASSES + index;
-          if (level_of(
-                  queue
-              ) == top && taken[index] < share_lengths[queue].size() && deficit[index] > 0) begin
-            pick = index;
-          end
+          if (level_of(queue) == top && deficit[index] > 0) pick = index;
         end
         if (pick < 0) begin
           for (int index = 0; index < NUM_CLASSES; index++) begin
             int queue = port * NUM_CLASSES + index;
-            if (level_of(queue) == top && taken[index] < share_lengths[queue].size()) begin
-              deficit[index] += quantum_of(queue);
-              any_ready = 1'b1;
-            end
-          end
-          if (!any_ready) begin
-            fail($sformatf("share model of port %0d ran out of packets", port));
-            return;
+            if (level_of(queue) == top) deficit[index] += quantum_of(queue);
           end
         end else begin
           int queue = port * NUM_CLASSES + pick;
-          int length = share_lengths[queue][taken[pick]];
+          int length;
+          if (taken[pick] >= share_lengths[queue].size()) begin
+            share_lengths[queue].push_back(rand_range(1, length_max));
+          end
+          length = share_lengths[queue][taken[pick]];
           taken[pick]++;
           if (port == debug_port) $display("trace: model picks class %0d, %0d cells", pick, length);
           deficit[pick] -= length;
@@ -587,14 +598,28 @@ module tb_egress;
           pointer[top] = (deficit[pick] > 0) ? pick : (pick + 1) % NUM_CLASSES;
         end
       end
+
+      // The cut at the end leaves at most one packet and one quantum of slack
       for (int index = 0; index < NUM_CLASSES; index++) begin
         int queue = port * NUM_CLASSES + index;
         int delta = removed_cells[queue] - model_cells[index];
-        int bound = MAX_PKT_CELLS + quantum_of(queue);
+        int bound = length_max + quantum_of(queue);
+        int level = level_of(queue);
         if (delta < 0) delta = -delta;
         if (port == 0) begin
-          $display("share port %0d class %0d quantum %0d: %0d cells, model %0d", port, index,
-                   quantum_of(queue), removed_cells[queue], model_cells[index]);
+          $display(
+              "share port %0d class %0d level %0d quantum %0d: %0d cells, model %0d (%0.3f of %0d)",
+              port, index, level, quantum_of(queue), removed_cells[queue], model_cells[index],
+              1.0 * removed_cells[queue] / (dut_total > 0 ? dut_total : 1), dut_total);
+        end
+        if (level != top && removed_cells[queue] != 0) begin
+          fail($sformatf(
+               "queue %0d at level %0d took %0d cells while level %0d was backlogged",
+               queue,
+               level,
+               removed_cells[queue],
+               top
+               ));
         end
         if (delta > bound) begin
           fail($sformatf(
@@ -637,6 +662,7 @@ module tb_egress;
         run_cycles = 8000;
       end
       "full_rate": begin
+        refill_miss_percent = 0;
         backlog_depth = 3;
         length_max = 8;
         credit_percent = 100;
@@ -647,6 +673,7 @@ module tb_egress;
         run_cycles = 4000;
       end
       "full_rate_short": begin
+        refill_miss_percent = 0;
         backlog_depth = 3;
         length_max = 1;
         credit_percent = 100;
@@ -655,6 +682,7 @@ module tb_egress;
         run_cycles = 4000;
       end
       "full_rate_multicast": begin
+        refill_miss_percent = 0;
         backlog_depth = 2;
         multicast_percent = 30;
         length_max = 8;
@@ -664,6 +692,7 @@ module tb_egress;
         run_cycles = 4000;
       end
       "few_ports": begin
+        refill_miss_percent = 0;
         active_ports = 2;
         backlog_depth = 3;
         length_max = MAX_PKT_CELLS;
@@ -678,8 +707,38 @@ module tb_egress;
         level_mode = 0;
         quantum_min = 1;
         quantum_max = 40;
+        refill_miss_percent = 0;
         share_check = 1'b1;
         run_cycles = 20000;
+      end
+      "dwrr_48_16": begin
+        active_ports = 1;
+        backlog_depth = 4;
+        length_max = 4;
+        credit_percent = 100;
+        level_mode = 3;
+        share_quanta = '{48, 16};
+        refill_miss_percent = 0;
+        share_check = 1'b1;
+        run_cycles = 20000;
+      end
+      "dwrr_36_12_12": begin
+        active_ports = 3;
+        backlog_depth = 4;
+        length_max = MAX_PKT_CELLS;
+        credit_percent = 100;
+        level_mode = 3;
+        share_quanta = '{36, 12, 12};
+        refill_miss_percent = 0;
+        share_check = 1'b1;
+        run_cycles = 20000;
+      end
+      "credit_priority": begin
+        length_max = 6;
+        credit_percent = 0;
+        credit_limit = 8;
+        level_mode = 4;
+        credit_directed = 1'b1;
       end
       "strict_priority": begin
         length_max = 10;
@@ -721,15 +780,33 @@ module tb_egress;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
+    // Directed tests: one higher and one lower level class per port
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      low_class[port]  = rand_range(0, NUM_CLASSES - 1);
+      high_class[port] = (low_class[port] + rand_range(1, NUM_CLASSES - 1)) % NUM_CLASSES;
+    end
+
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       int level;
+      int quantum = rand_range(quantum_min, quantum_max);
+      int class_index = queue % NUM_CLASSES;
+      int port = queue / NUM_CLASSES;
       case (level_mode)
         0: level = 0;
-        1: level = NUM_CLASSES - 1 - queue % NUM_CLASSES;
+        1: level = NUM_CLASSES - 1 - class_index;
+        3: begin
+          level = (class_index < share_quanta.size()) ? 1 : 2;
+          if (class_index < share_quanta.size()) quantum = share_quanta[class_index];
+        end
+        4: begin
+          if (class_index == high_class[port]) level = 1;
+          else if (class_index == low_class[port]) level = 2;
+          else level = 3;
+        end
         default: level = rand_range(0, 3);
       endcase
       cfg_level[queue*LEVEL_W+:LEVEL_W]       = LEVEL_W'(level);
-      cfg_quantum[queue*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(rand_range(quantum_min, quantum_max));
+      cfg_quantum[queue*QUANTUM_W+:QUANTUM_W] = QUANTUM_W'(quantum);
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       cfg_credit_limit[port*CREDIT_W+:CREDIT_W] = CREDIT_W'(credit_limit);
@@ -745,6 +822,43 @@ module tb_egress;
     rst_n <= 1'b1;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Credit before a pick
+  // ---------------------------------------------------------------------------
+  // Every port holds no credit while a lower level packet turns ready and a
+  // higher level backlog arrives after it. Once credits return, the first
+  // packet removed and sent on every port must be of the higher level.
+  task automatic run_credit_priority();
+    int ports[$];
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ports = '{port};
+      make_packet(ports, low_class[port]);
+    end
+    repeat (50) @(posedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ports = '{port};
+      repeat (3) make_packet(ports, high_class[port]);
+    end
+    repeat (100) @(posedge clk);
+    if (packets_removed != 0)
+      fail($sformatf("%0d packets removed with no credit", packets_removed));
+
+    credit_percent = 100;
+    repeat (200) @(posedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (first_removed_class[port] != high_class[port] ||
+          first_sent_class[port] != high_class[port]) begin
+        fail($sformatf(
+             "port %0d first removed class %0d and sent class %0d, expected level 1 class %0d",
+             port,
+             first_removed_class[port],
+             first_sent_class[port],
+             high_class[port]
+             ));
+      end
+    end
+  endtask
+
   bit drained;
 
   initial begin
@@ -755,21 +869,29 @@ module tb_egress;
       removed_cells[queue] = 0;
       sent_cells[queue]    = 0;
     end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      first_removed_class[port] = -1;
+      first_sent_class[port]    = -1;
+    end
     repeat (6) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
     traffic_start = cycle;
-    generating = 1'b1;
 
-    for (int step = 0; step < run_cycles; step++) begin
-      if (step == reset_at_a || step == reset_at_b) begin
-        pulse_reset(5);
-        traffic_start = cycle;
-      end else begin
-        @(posedge clk);
+    if (credit_directed) begin
+      run_credit_priority();
+    end else begin
+      generating = 1'b1;
+      for (int step = 0; step < run_cycles; step++) begin
+        if (step == reset_at_a || step == reset_at_b) begin
+          pulse_reset(5);
+          traffic_start = cycle;
+        end else begin
+          @(posedge clk);
+        end
       end
+      generating = 1'b0;
     end
-    generating = 1'b0;
 
     if (share_check) check_shares();
     $display("both dequeue lanes busy on %0d of %0d measured cycles (%0.2f%%)", measure_both,
