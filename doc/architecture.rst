@@ -153,10 +153,12 @@ count.
 4. Egress path
 ==============
 
-Each port has a credit counter and a port engine. At a packet boundary the
-port's scheduler picks a ready queue by strict priority over deficit round
-robin levels, and the engine removes the head through one of the two removal
-ports. The engine then walks the copy's cells, reading each next pointer from
+Each port has a credit counter and a port engine, which holds the packet
+being sent and one packet picked ahead. The port's scheduler picks a ready
+queue by strict priority over deficit round robin levels when the engine has
+room, the port holds a credit, and the queue manager has had time to show the
+next head of the queue removed last. The engine then removes the head through
+one of the two removal ports. The engine then walks the copy's cells, reading each next pointer from
 the link memory before the cell is offered, so a cell is never sent before its
 successor is known. The dequeue arbiter picks up to two ports per cycle with a
 ready cell and a credit, round robin, and never two different multicast cells
