@@ -319,6 +319,7 @@ class ick_apb;
           model.active = prior;
         end
         model.commit_refused = 1;
+        model.cov.hit("commit_refused");
       end
     end
   endtask
@@ -352,7 +353,7 @@ class ick_env;
   int         mac_period       [NP];
   int         extra_credit     [NP];
   bit [15:0]  credit_hold;
-  bit [15:0]  init_credit;
+  bit         credit_manual;
 
   bit [127:0] pause_history    [1024];
   int         pause_delay;
@@ -384,8 +385,8 @@ class ick_env;
       mac_period[p]   = 1;
       extra_credit[p] = 0;
     end
-    credit_hold = 0;
-    init_credit = 0;
+    credit_hold   = 0;
+    credit_manual = 0;
     foreach (pause_history[i]) pause_history[i] = 0;
   endfunction
 
@@ -570,14 +571,15 @@ class ick_env;
       vif.grant_ready[i] <= grant_ready_prob[i] >= 1.0 || ick_traffic::urand() < grant_ready_prob[i];
     end
 
+    // A test that drives s_credit itself around a reset sets credit_manual
     mac_step(s, credit);
-    vif.credit <= credit;
+    if (!credit_manual) vif.credit <= credit;
   endfunction
 
   // A MAC keeps the cells it holds across a core reset and returns one credit
   // per free slot once the core is ready for them.
   function void mac_step(ick_sample s, output bit [15:0] credit);
-    credit = (s.rst_n && s.init_done) ? 16'h0 : init_credit;
+    credit = 0;
     for (int i = 0; i < 2; i++)
       if (s.deq_valid[i]) begin
         int p = s.deq_port[i];

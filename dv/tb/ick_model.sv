@@ -53,6 +53,56 @@ class ick_sample;
 endclass
 
 // -----------------------------------------------------------------------------
+// Cover points of the test plan, as hit counters
+// -----------------------------------------------------------------------------
+class ick_cover;
+  string  names [$];
+  longint hits  [string];
+
+  function new();
+    string fixed [] = '{
+        "lanes_same_queue", "lane0_partial_shared_queue",
+        "drop_invalid", "drop_buffer", "drop_desc", "drop_ingress", "drop_headroom", "drop_queue",
+        "drop_shared",
+        "policy_sharing", "policy_partition", "policy_max_length", "policy_min_alloc",
+        "policy_dynamic", "policy_reserved",
+        "alpha_0", "alpha_1", "alpha_2", "alpha_3", "alpha_4", "alpha_5", "alpha_6", "alpha_7",
+        "mcast_release_regrant", "last_pointer_both_lanes", "lowered_threshold_above",
+        "xon_with_dequeue", "reset_all_queues_busy", "same_cell_both_lanes",
+        "pause_on_group", "pause_on_shared", "pause_on_desc",
+        "pause_off_group", "pause_off_shared", "pause_off_desc",
+        "commit_refused", "core_reset_mid_traffic", "enq_first_ready_cycle",
+        "apb_reset_mid_traffic", "apb_first_cycle_access"};
+    foreach (fixed[i]) begin
+      names.push_back(fixed[i]);
+      hits[fixed[i]] = 0;
+    end
+  endfunction
+
+  // Reached only in a unit testbench, because admission on BUF keeps a free
+  // pointer for every admitted cell at the top level
+  function bit unit_only(string name);
+    return name == "last_pointer_both_lanes";
+  endfunction
+
+  function void hit(string name);
+    if (!hits.exists(name)) $fatal(1, "[cover] no cover point %s", name);
+    hits[name]++;
+  endfunction
+
+  // The suite check reads these lines back from every log
+  function void report();
+    $display("[cover] table begin");
+    foreach (names[i]) begin
+      string label = names[i];
+      while (label.len() < 28) label = {label, " "};
+      $display("[cover] %s %0d", label, hits[names[i]]);
+    end
+    $display("[cover] table end");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Admission counters of section 5.1
 // -----------------------------------------------------------------------------
 class ick_counters;
@@ -132,6 +182,7 @@ class ick_tm_model;
   int        last_cell   [NP];
   bit        record;
   ick_pkt    history     [$];
+  ick_cover  cov;
 
   // ---------------------------------------------------------------------------
   // Packets, queues, cells and ports
@@ -143,19 +194,24 @@ class ick_tm_model;
   ick_pkt    cell_pkt         [int];
   int        cell_deps        [int];
   longint    cell_free_at     [int];
+  bit        cell_was_mcast   [int];
   bit        port_busy        [NP];
   ick_pkt    port_pkt         [NP];
   int        port_idx         [NP];
   int        port_queue       [NP];
   longint    queue_head_since [NQ];
+  longint    port_done        [NP][$];
   int        credit           [NP];
 
   ick_delta_t pending [8][$];
   bit [127:0] xoff;
+  bit [2:0]   xoff_cause [NG];
   bit [127:0] pause_expected;
   bit         pause_known;
 
   bit        in_reset;
+  bit        ready_seen;
+  bit        presetn_last;
   ick_sample last;
   longint    reset_release;
   longint    commit_changes;
@@ -173,8 +229,9 @@ class ick_tm_model;
     max_errors     = 10;
     check_counters = 1;
     check_priority = 1;
-    priority_slack = 200;
+    priority_slack = 64;
     verbose        = $test$plusargs("VERBOSE");
+    cov            = new();
     counts         = new();
     visible        = new();
     core_reset();
@@ -219,11 +276,14 @@ class ick_tm_model;
     cell_pkt.delete();
     cell_deps.delete();
     cell_free_at.delete();
+    cell_was_mcast.delete();
     foreach (port_busy[p]) begin
       port_busy[p] = 0;
       credit[p]    = 0;
     end
     foreach (queue_head_since[q]) queue_head_since[q] = cycle;
+    foreach (port_done[p]) port_done[p].delete();
+    foreach (xoff_cause[g]) xoff_cause[g] = 0;
     foreach (pending[i]) pending[i].delete();
     xoff           = 0;
     pause_expected = 0;
@@ -251,23 +311,34 @@ class ick_tm_model;
       if (in_reset && (s.dec_valid || s.grant_valid || s.deq_valid)) fail("output valid during reset");
       if (in_reset && s.pause != 0) fail("pause during reset");
       if (in_reset && s.enq_ready != 0) fail("enqueue ready during reset");
-      if (!in_reset) core_reset();
+      if (!in_reset) begin
+        cover_reset();
+        core_reset();
+      end
       in_reset = 1;
       return;
     end
     if (in_reset) begin
       in_reset      = 0;
+      ready_seen    = 0;
       reset_release = cycle;
       core_reset();
     end
 
+    // Credits count from the first cycle after rst_n rises
     if (!s.init_done) begin
       if (s.dec_valid || s.grant_valid || s.deq_valid) fail("output valid during initialization");
       if (s.pause != 0) fail("pause during initialization");
       if (s.enq_ready != 0) fail("enqueue ready during initialization");
       if (cycle - reset_release > sizes.num_cells / 2 + 64)
         fail($sformatf("initialization still running %0d cycles after reset", cycle - reset_release));
+      count_credits(s.credit, 0);
       return;
+    end
+
+    if (!ready_seen && s.enq_ready != 0) begin
+      ready_seen = 1;
+      if (s.enq_valid & s.enq_ready) cov.hit("enq_first_ready_cycle");
     end
 
     apply_pending();
@@ -275,6 +346,7 @@ class ick_tm_model;
     track_watermarks();
     check_pause(s);
     if (commit_lands) begin
+      cover_lowered(shadow);
       active = shadow.copy();
       commit_changes++;
       if (verbose) $display("[model] commit lands at the end of cycle %0d", cycle);
@@ -363,17 +435,31 @@ class ick_tm_model;
     for (int g = 0; g < NG; g++) begin
       int r     = g % NC;
       int total = visible.gs[g] + visible.gh[g];
-      if (total >= active.xoff[r] || shfree < active.shared_xoff_margin ||
-          dfree < active.desc_xoff_margin)
+      bit [2:0] on_cause = {dfree < active.desc_xoff_margin, shfree < active.shared_xoff_margin,
+                            total >= active.xoff[r]};
+      if (on_cause != 0) begin
+        if (active.lossless[r]) cover_pause("pause_on", on_cause & ~xoff_cause[g]);
         xoff[g] = 1;
-      else if (total < active.xon[r] && shfree >= active.shared_xon_margin &&
-               dfree >= active.desc_xon_margin) begin
-        if (xoff[g] && active.lossless[r]) xon_events++;
-        xoff[g] = 0;
+        xoff_cause[g] |= on_cause;
+      end else if (total < active.xon[r] && shfree >= active.shared_xon_margin &&
+                   dfree >= active.desc_xon_margin) begin
+        if (xoff[g] && active.lossless[r]) begin
+          xon_events++;
+          cover_pause("pause_off", xoff_cause[g]);
+          if (s.deq_valid != 0) cov.hit("xon_with_dequeue");
+        end
+        xoff[g]       = 0;
+        xoff_cause[g] = 0;
       end
       pause_expected[g] = active.lossless[r] & xoff[g];
     end
     pause_known = 1;
+  endfunction
+
+  function void cover_pause(string prefix, bit [2:0] causes);
+    if (causes[0]) cov.hit({prefix, "_group"});
+    if (causes[1]) cov.hit({prefix, "_shared"});
+    if (causes[2]) cov.hit({prefix, "_desc"});
   endfunction
 
   // ===========================================================================
@@ -392,19 +478,26 @@ class ick_tm_model;
         sent[s.deq_port[i]] = 1;
       end
 
+    count_credits(s.credit, sent);
+
+    if (s.deq_valid == 2'b11) begin
+      check_bank_rule(s);
+      if (s.deq_cell[0] == s.deq_cell[1]) cov.hit("same_cell_both_lanes");
+    end
+
+    for (int i = 0; i < 2; i++)
+      if (s.deq_valid[i]) dequeue(s.deq_port[i], s.deq_class[i], s.deq_cell[i], s.deq_sop[i], s.deq_eop[i]);
+  endfunction
+
+  function void count_credits(bit [15:0] returned, bit [15:0] sent);
     for (int p = 0; p < NP; p++) begin
-      int next = credit[p] + s.credit[p] - sent[p];
+      int next = credit[p] + returned[p] - sent[p];
       if (next > credit_limit[p]) begin
         next = credit_limit[p];
         credit_flag[p] = 1;
       end
       credit[p] = next;
     end
-
-    if (s.deq_valid == 2'b11) check_bank_rule(s);
-
-    for (int i = 0; i < 2; i++)
-      if (s.deq_valid[i]) dequeue(s.deq_port[i], s.deq_class[i], s.deq_cell[i], s.deq_sop[i], s.deq_eop[i]);
   endfunction
 
   function void check_bank_rule(ick_sample s);
@@ -487,7 +580,8 @@ class ick_tm_model;
       end
       cell_pkt.delete(ptr);
       cell_deps.delete(ptr);
-      cell_free_at[ptr] = cycle + 3;
+      cell_free_at[ptr]   = cycle + 3;
+      cell_was_mcast[ptr] = packet.copies > 1;
     end
     if (idx == packet.len - 1) begin
       counts.desc--;
@@ -495,25 +589,32 @@ class ick_tm_model;
       port_busy[p]        = 0;
       queue_head_since[q] = cycle;
       packet.copies_left--;
+      port_done[p].push_back(cycle);
+      if (port_done[p].size() > 2) void'(port_done[p].pop_front());
     end
     post(cycle + 3, change);
   endfunction
 
-  // The scheduler's head cache is not visible, so a lower level is only taken
-  // as ready once its head packet has been complete and at the head for a
-  // long time.
+  // A port picks a packet only once its engine has room, so the packet that
+  // starts now was picked no earlier than the end of the copy two before it.
+  // A lower-level head that was ready by then must have gone first. Readiness
+  // itself is not visible, so a head counts as ready priority_slack cycles
+  // after it was both complete and at the head of its queue.
   function void strict_priority(int p, int q);
+    longint picked_after;
     if (!check_priority) return;
+    picked_after = (port_done[p].size() == 2) ? port_done[p][0] : reset_release;
     for (int c = 0; c < NC; c++) begin
       int other = p * NC + c;
       ick_pkt head;
+      longint ready_at;
       if (other == q || level[other] >= level[q] || queue[other].size() == 0) continue;
       head = queue[other][0];
       if (!head.complete) continue;
-      if (cycle - head.done_cycle > priority_slack &&
-          cycle - queue_head_since[other] > priority_slack)
-        fail($sformatf("port %0d sends queue %0d at level %0d while queue %0d at level %0d waits",
-                       p, q, level[q], other, level[other]));
+      ready_at = (head.done_cycle > queue_head_since[other]) ? head.done_cycle : queue_head_since[other];
+      if (ready_at + priority_slack < picked_after)
+        fail($sformatf("port %0d sends queue %0d at level %0d while queue %0d at level %0d waits since cycle %0d",
+                       p, q, level[q], other, level[other], ready_at));
     end
   endfunction
 
@@ -537,8 +638,14 @@ class ick_tm_model;
     end
   endfunction
 
+  function bit due_grants(int lane);
+    return to_grant[lane].size() > 0 && to_grant[lane][0].accept_cycle + LATENCY <= cycle;
+  endfunction
+
   function void grants(ick_sample s);
     grant_gaps(s);
+    if (s.obs_free == 1 && s.grant_valid != 0 && due_grants(0) && due_grants(1))
+      cov.hit("last_pointer_both_lanes");
     for (int i = 0; i < 2; i++) begin
       ick_pkt packet;
       int ptr = s.grant_cell[i];
@@ -566,6 +673,7 @@ class ick_tm_model;
         fail($sformatf("lane %0d grants pointer %0d in the cycle of its release", i, ptr));
       if (cell_free_at.exists(ptr)) begin
         if (cell_free_at[ptr] == cycle) fast_reuse++;
+        if (cycle - cell_free_at[ptr] <= 1 && cell_was_mcast[ptr]) cov.hit("mcast_release_regrant");
         if (reuse_gap == 0 || cycle - cell_free_at[ptr] + 1 < reuse_gap) reuse_gap = cycle - cell_free_at[ptr] + 1;
       end
       lane_grants[i]++;
@@ -624,6 +732,7 @@ class ick_tm_model;
   // Admission, sections 5.2 to 5.6
   // ===========================================================================
   function void accepts(ick_sample s);
+    ick_pkt both [2];
     for (int i = 0; i < 2; i++) begin
       ick_pkt packet;
       if (!(s.enq_valid[i] && s.enq_ready[i])) continue;
@@ -636,6 +745,13 @@ class ick_tm_model;
       if (record) history.push_back(packet);
       awaited[i].push_back(packet);
       if (packet.admit != 0) to_grant[i].push_back(packet);
+      both[i] = packet;
+    end
+    if (both[0] != null && both[1] != null && both[0].cls == both[1].cls && !both[0].invalid &&
+        !both[1].invalid) begin
+      if ((both[0].admit & both[1].admit) != 0) cov.hit("lanes_same_queue");
+      if (both[0].admit != 0 && both[0].admit != both[0].dest && (both[0].dest & both[1].dest) != 0)
+        cov.hit("lane0_partial_shared_queue");
     end
   endfunction
 
@@ -656,6 +772,7 @@ class ick_tm_model;
 
     if (n == 0 || n > MAX_LEN || packet.dest == 0) begin
       packet.invalid = 1;
+      cov.hit("drop_invalid");
       invalid_count++;
       invalid_seen = 1;
       for (int p = 0; p < NP; p++)
@@ -695,14 +812,27 @@ class ick_tm_model;
         drop_count[p * NC + packet.cls][packet.cause[p]]++;
     end
 
+    cover_causes(packet);
     if (packet.lossless && packet.admit != packet.dest) lossless_drops++;
     if (packet.admit == 0) return;
     admit(packet);
   endfunction
 
+  function void cover_causes(ick_pkt packet);
+    bit [7:0] seen = 0;
+    string name [8] = '{"", "drop_invalid", "drop_buffer", "drop_desc", "drop_ingress", "drop_headroom",
+                        "drop_queue", "drop_shared"};
+    foreach (packet.cause[p]) seen[packet.cause[p]] = 1;
+    for (int c = C_BUFFER; c <= C_SHARED; c++) if (seen[c]) cov.hit(name[c]);
+  endfunction
+
   function int policy_cause(int q, int n, bit room);
     int qn = counts.q[q] + n;
     int a  = active.alpha[q];
+    string name [8] = '{"policy_sharing", "policy_partition", "policy_max_length", "policy_min_alloc",
+                        "policy_dynamic", "policy_reserved", "policy_reserved", "policy_reserved"};
+    cov.hit(name[active.policy[q]]);
+    if (active.policy[q] == P_DYNAMIC) cov.hit($sformatf("alpha_%0d", a));
     case (active.policy[q])
       P_PARTITION:
         return (qn <= active.max_q[q]) ? C_ADMIT : C_QUEUE;
@@ -759,6 +889,33 @@ class ick_tm_model;
         queue[q].push_back(packet);
         admit_pkts[q]++;
       end
+  endfunction
+
+  // ===========================================================================
+  // Cover points sampled at a reset or a commit
+  // ===========================================================================
+  function void cover_reset();
+    bit all_busy = 1;
+    foreach (counts.q[q]) if (counts.q[q] == 0) all_busy = 0;
+    if (all_busy) cov.hit("reset_all_queues_busy");
+    if (!idle() && presetn_last) cov.hit("core_reset_mid_traffic");
+  endfunction
+
+  // A commit that leaves a queue or the shared pool above its lowered limit
+  function void cover_lowered(ick_cfg next);
+    bit above = counts.sh > next.shared_size && next.shared_size < active.shared_size;
+    for (int q = 0; q < NQ; q++)
+      if (next.policy[q] inside {P_PARTITION, P_MAXLEN, P_MINALLOC} && counts.q[q] > next.max_q[q] &&
+          next.max_q[q] < active.max_q[q])
+        above = 1;
+    if (above) cov.hit("lowered_threshold_above");
+  endfunction
+
+  // APB side, sampled on pclk
+  function void cover_apb(bit presetn, bit psel, bit core_rst_n);
+    if (presetn_last && !presetn && core_rst_n && !idle()) cov.hit("apb_reset_mid_traffic");
+    if (!presetn_last && presetn && psel) cov.hit("apb_first_cycle_access");
+    presetn_last = presetn;
   endfunction
 
   // ===========================================================================

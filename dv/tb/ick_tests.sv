@@ -29,6 +29,7 @@ class ick_tests;
     $display("[test] %0d cycles, %0d decisions, %0d cells dequeued, %0d commits landed",
              env.cycle, model.decisions, model.dequeued_cells, model.commit_changes);
     if (model.grant_gap_count > 0) check(0, $sformatf("%0d gaps between grants", model.grant_gap_count));
+    model.cov.report();
     if (model.errors == 0 && failures == 0 && env.mac_errors == 0)
       $display("TEST PASSED");
     else
@@ -98,8 +99,12 @@ class ick_tests;
       "lossless_zero_drop":       lossless_zero_drop();
       "multicast_sweep":          multicast_sweep();
       "grant_continuity":         grant_continuity();
+      "grant_continuity_unicast": grant_continuity_unicast();
       "scheduler_shares":         scheduler_shares();
       "scheduler_idle_pick":      scheduler_idle_pick();
+      "scheduler_dwrr":           scheduler_dwrr();
+      "multicast_accept_rate":    multicast_accept_rate();
+      "cover_closure":            cover_closure();
       "corner_free_realloc":      corner_free_realloc();
       "corner_last_pointer":      corner_last_pointer();
       "corner_lower_threshold":   corner_lower_threshold();
@@ -146,6 +151,10 @@ class ick_tests;
     apb.read_check(R_INVALID_COUNT);
     apb.read_check(R_FREE_CELLS);
     apb.read_check(R_ERROR);
+    read_drop_counts(0);
+    read_drop_counts(2 * NC);
+    check(drops(0, C_INVALID) == 1 && drops(2 * NC, C_INVALID) == 1,
+          "invalid packets not counted once in the INVALID drop counter of their queues");
     check(model.decisions == 10, $sformatf("%0d decisions, expected 10", model.decisions));
     check(model.invalid_count == 3, $sformatf("%0d invalid packets, expected 3", model.invalid_count));
     finish(0);
@@ -411,8 +420,9 @@ class ick_tests;
   // ===========================================================================
   // Lossless priorities without drops
   // ===========================================================================
+  // One 84-byte frame per 13.44 cycles, in integers to keep the ceiling exact
   function int headroom_cells(int d);
-    return int'($ceil(real'(d + 8) / 13.44)) + MAX_LEN;
+    return ((d + 8) * 100 + 1343) / 1344 + MAX_LEN;
   endfunction
 
   task lossless_setup(int groups, int desc_margin, bit commit = 1);
@@ -449,8 +459,9 @@ class ick_tests;
     int groups = 2;
     longint pause_cycles = 0;
     $display("[lossless] headroom limit %0d cells for a %0d-cycle pause response", limit_cells, PAUSE_D);
+    check(headroom_cells(1000) == 111, $sformatf("headroom limit for D = 1000 is %0d, not 111", headroom_cells(1000)));
     env.start();
-    lossless_setup(groups, groups * (int'($ceil(1008.0 / 13.44)) + 1));
+    lossless_setup(groups, groups * (headroom_cells(PAUSE_D) - MAX_LEN + 1));
 
     // lossless alone into four slow ports
     env.traffic = lossless_source(16'h0003, 16'h000F, 4);
@@ -529,6 +540,39 @@ class ick_tests;
   endtask
 
   // ===========================================================================
+  // Acceptance of 16-copy packets
+  // ===========================================================================
+  // Each packet needs 16 queue appends at two per cycle, so the lanes together
+  // accept one packet per 8 cycles. Credits are held so that nothing drains.
+  // The window takes half the descriptors' worth of packets, which leaves room
+  // for the packets taken into the record buffers before it.
+  task multicast_accept_rate();
+    longint window = (env.sizes.usable_descs / 16 < 1500) ? (env.sizes.usable_descs / 16) * 4 : 6000;
+    longint accepted;
+    longint expected;
+    longint dropped = 0;
+    start_held();
+    env.traffic.mode       = T_SATURATE;
+    env.traffic.mcast_prob = 1.0;
+    env.traffic.mcast_min  = 16;
+    env.traffic.mcast_max  = 16;
+    env.cycles(200);
+    env.measure(1);
+    env.cycles(window);
+    env.measure(0);
+    env.traffic.mode = T_OFF;
+    accepted = env.enq_busy[0] + env.enq_busy[1];
+    expected = env.window_cycles / 8;
+    for (int q = 0; q < NQ; q++) for (int c = 1; c < 8; c++) dropped += drops(q, c);
+    $display("[multicast_accept_rate] %0d packets accepted in %0d cycles, %0d expected, %0d drops",
+             accepted, env.window_cycles, expected, dropped);
+    check(dropped == 0, "16-copy packets dropped inside the window");
+    check(accepted >= expected - expected / 50 - 2 && accepted <= expected + expected / 50 + 2,
+          $sformatf("%0d 16-copy packets accepted in %0d cycles, expected %0d", accepted, env.window_cycles, expected));
+    finish();
+  endtask
+
+  // ===========================================================================
   // Grant continuity
   // ===========================================================================
   task grant_continuity();
@@ -546,13 +590,29 @@ class ick_tests;
     finish();
   endtask
 
+  // Unicast packets need one queue append each, which never falls behind the
+  // two grant lanes, so no gap is allowed at all here.
+  task grant_continuity_unicast();
+    env.start();
+    model.check_grant_gaps = 1;
+    env.traffic.mode       = T_SATURATE;
+    env.traffic.len_min    = 1;
+    env.traffic.len_max    = 8;
+    env.traffic.mcast_prob = 0.0;
+    foreach (env.mac_period[p]) env.mac_period[p] = 1;
+    env.cycles(4000);
+    env.traffic.len_max    = 1;
+    env.cycles(2000);
+    $display("[grant_continuity_unicast] %0d gaps between grants", model.grant_gap_count);
+    finish();
+  endtask
+
   // ===========================================================================
   // Scheduler shares
   // ===========================================================================
   // Port 0 holds three backlogged classes: two share level 1 with quanta 48
-  // and 16 and one waits at level 2. The level 1 share is printed and not
-  // checked, because a queue whose head is still being fetched is not ready
-  // and loses its turn.
+  // and 16 and one waits at level 2. The level 1 share is only printed here,
+  // and scheduler_dwrr checks it against the model.
   task scheduler_shares();
     longint cells [NC];
     real share;
@@ -609,6 +669,97 @@ class ick_tests;
     end
     $display("[scheduler_idle_pick] first class sent on port 0: %0d", first_class);
     check(first_class == 1, "port 0 sent its level 2 queue ahead of a waiting level 1 queue");
+    finish();
+  endtask
+
+  // Deficit round robin of section 10.2 over the backlogged queues of one
+  // level of a port, from the reset state, until at least `total` cells have
+  // been sent. Every queue with packets is taken as ready at every pick.
+  int dwrr_lens [NC][$];
+
+  function void dwrr_expect(int quanta [NC], longint total, output longint served [NC]);
+    int     deficit [NC];
+    int     pointer = 0;
+    longint sent    = 0;
+    foreach (deficit[c]) begin
+      deficit[c] = 0;
+      served[c]  = 0;
+    end
+    while (sent < total) begin
+      int pick = -1;
+      bit ready = 0;
+      for (int k = 0; k < NC; k++) begin
+        int c = (pointer + k) % NC;
+        if (dwrr_lens[c].size() == 0) continue;
+        ready = 1;
+        if (deficit[c] > 0) begin
+          pick = c;
+          break;
+        end
+      end
+      if (!ready) break;
+      if (pick < 0) begin
+        for (int c = 0; c < NC; c++) if (dwrr_lens[c].size() > 0) deficit[c] += quanta[c];
+        continue;
+      end
+      begin
+        int n = dwrr_lens[pick].pop_front();
+        deficit[pick] -= n;
+        served[pick]  += n;
+        sent          += n;
+        pointer = (deficit[pick] <= 0) ? (pick + 1) % NC : pick;
+      end
+    end
+  endfunction
+
+  // Port 0 holds two backlogged level 1 queues with quanta 48 and 16. The
+  // cells each queue sends must stay within one longest packet and its own
+  // quantum of the model's deficit round robin over the same packets.
+  task scheduler_dwrr();
+    int     quanta [NC] = '{48, 16, 64, 64, 64, 64, 64, 64};
+    int     backlog [2] = '{1900, 1100};
+    longint cells [NC];
+    longint expected [NC];
+    longint total = 0;
+    bit     done  = 0;
+    start_held();
+    apb.write(R_SCHED + 16 * 0, 1 | (quanta[0] << 8));
+    apb.write(R_SCHED + 16 * 1, 1 | (quanta[1] << 8));
+    for (int c = 0; c < 2; c++) begin
+      int queued = 0;
+      while (queued < backlog[c]) begin
+        int len = $urandom_range(MAX_LEN, 1);
+        env.send(pkt(len, 16'h0001, c, c), c);
+        queued += len;
+      end
+    end
+    idle_wait();
+    foreach (dwrr_lens[c]) dwrr_lens[c].delete();
+    for (int c = 0; c < 2; c++)
+      for (int i = 0; i < model.queue[c].size(); i++) dwrr_lens[c].push_back(model.queue[c][i].len);
+
+    foreach (cells[c]) cells[c] = 0;
+    env.mac_period[0]  = 1;
+    env.credit_hold[0] = 0;
+    while (!done) begin
+      env.cycles(1);
+      for (int i = 0; i < 2; i++)
+        if (env.vif.deq_valid[i] && env.vif.deq_port[i] == 0) begin
+          cells[env.vif.deq_class[i]]++;
+          total++;
+          if (env.vif.deq_eop[i] && total >= 2000) done = 1;
+        end
+    end
+    dwrr_expect(quanta, total, expected);
+    for (int c = 0; c < 2; c++) begin
+      longint diff = cells[c] - expected[c];
+      $display("[scheduler_dwrr] class %0d quantum %0d: %0d cells sent, %0d expected", c, quanta[c], cells[c],
+               expected[c]);
+      check(diff <= MAX_LEN + quanta[c] && -diff <= MAX_LEN + quanta[c],
+            $sformatf("class %0d sent %0d cells, expected %0d within %0d", c, cells[c], expected[c],
+                      MAX_LEN + quanta[c]));
+    end
+    check(model.counts.q[0] > 0 && model.counts.q[1] > 0, "a backlogged queue ran empty");
     finish();
   endtask
 
@@ -772,22 +923,39 @@ class ick_tests;
     finish();
   endtask
 
-  // Port 5 gets no credit from its MAC, only a pulse held on s_credit through
-  // reset and initialization, of which exactly the first cycle after
-  // initialization counts. Enqueue lanes and APB wait with a request too.
-  task first_cycle_access();
+  // Port 5 gets no credit from its MAC. The test holds s_credit[5] high
+  // through a core reset and for `counted` cycles after rst_n rises, so port 5
+  // holds exactly `counted` credits, up to its limit, once initialization ends.
+  task reset_with_credits(int counted);
+    env.credit_manual = 1;
+    env.cycles(1);
+    env.vif.rst_n  <= 0;
+    env.vif.credit <= 16'h0020;
+    env.cycles(8);
+    env.vif.rst_n <= 1;
+    env.cycles(counted);
+    env.vif.credit    <= 16'h0000;
+    env.credit_manual = 0;
+  endtask
+
+  // Enqueue lanes wait with a request through the reset, so both are accepted
+  // in the first cycle of s_enq_ready.
+  task first_cycle_access(int counted);
     longint sent = model.port_cells[5];
-    env.send(pkt(1, 16'h0020, 3, 7), 0);
-    env.send(pkt(1, 16'h0020, 3, 8), 1);
-    env.cycles(300);
-    check(model.port_cells[5] - sent == 1,
-          $sformatf("port 5 sent %0d cells on the credit of the first cycle", model.port_cells[5] - sent));
+    int expected = (counted < 32) ? counted : 32;
+    for (int i = 0; i < expected + 2; i++) env.send(pkt(1, 16'h0020, 3, 7 + i % 2), i % 2);
+    env.cycles(300 + 4 * expected);
+    check(model.port_cells[5] - sent == expected,
+          $sformatf("port 5 sent %0d cells on %0d credit pulses after rst_n rose, expected %0d",
+                    model.port_cells[5] - sent, counted, expected));
+    check(model.credit[5] == 0, $sformatf("port 5 still holds %0d credits", model.credit[5]));
+    apb.read_check(R_CREDIT_OVERFLOW);
+    check(model.credit_flag[5] == (counted > 32), "credit overflow flag of port 5");
   endtask
 
   task reset_first_cycle();
     bit [31:0] data;
     env.credit_hold = 16'h0020;
-    env.init_credit = 16'h0020;
     env.init_pins();
     fork
       env.run();
@@ -795,7 +963,7 @@ class ick_tests;
     env.send(pkt(2, 16'h0003, 1, 3), 0);
     env.send(pkt(1, 16'h0100, 2, 4), 1);
     fork
-      env.core_reset();
+      reset_with_credits(3);
       begin
         repeat (2) @(posedge env.vif.pclk);
         env.vif.presetn <= 1;
@@ -807,19 +975,20 @@ class ick_tests;
     env.wait_init();
     apb.read(R_ID, data);
     idle_wait();
-    first_cycle_access();
+    first_cycle_access(3);
 
     env.send(pkt(1, 16'h0010, 0, 0), 0);
     env.apb_reset();
     apb.read(R_ID, data, 1, 1);
     check(data == ID_VALUE, "first read after the APB reset");
 
+    // A second reset with credits past the limit of 32
     env.send(pkt(3, 16'h0041, 4, 2), 0);
     env.send(pkt(1, 16'h0002, 5, 9), 1);
-    env.core_reset();
+    reset_with_credits(40);
     env.wait_init();
     idle_wait();
-    first_cycle_access();
+    first_cycle_access(40);
     finish();
   endtask
 
@@ -985,6 +1154,52 @@ class ick_tests;
     env.traffic.mcast_prob = 0.2;
     env.cycles(3000);
     finish();
+  endtask
+
+  // ===========================================================================
+  // Cover closure across the list
+  // ===========================================================================
+  // Waits until every other test of this list has a result newer than its
+  // log in the run's log folder, then sums the cover tables of their logs. A
+  // cover point that no test hit, or a log without a table, fails the test.
+  // Only a test marked xfail may end without its table.
+  task cover_closure();
+    string points = "";
+    string script;
+    int    rc;
+    foreach (model.cov.names[i])
+      if (!model.cov.unit_only(model.cov.names[i])) points = {points, " ", model.cov.names[i]};
+    script = {
+        "dir=\"${OUT:-build/test}/dv/tb\"; ",
+        "ids=$(tools/run_tests --list 'dv/tb/*' | awk '{ print ($1 == \"xfail\") ? $3 : $2 }' | grep -vx cover_closure); ",
+        "known=$(tools/run_tests --list 'dv/tb/*' | awk '$1 == \"xfail\" { print $3 }'); ",
+        "test -n \"$ids\" || { echo '[cover] no test listed'; exit 2; }; ",
+        "waited=0; ",
+        "for id in $ids; do ",
+        "  until [ -f \"$dir/$id.result\" ] && [ -f \"$dir/$id.log\" ] && ! [ \"$dir/$id.log\" -nt \"$dir/$id.result\" ]; do ",
+        "    [ $waited -lt 270 ] || { echo \"[cover] no result for $id in $dir\"; exit 3; }; ",
+        "    sleep 2; waited=$((waited + 2)); ",
+        "  done; ",
+        "done; ",
+        "for id in $ids; do ",
+        "  grep -q '^\\[cover\\] table end' \"$dir/$id.log\" || ",
+        "    { if echo \"$known\" | grep -qx \"$id\"; then echo \"[cover] KNOWN $id\"; else echo \"[cover] MISSING $id\"; fi; }; ",
+        "  sed -n '/^\\[cover\\] table begin/,/^\\[cover\\] table end/p' \"$dir/$id.log\"; ",
+        "done | awk -v points=\"", points, "\" '",
+        "  BEGIN { n = split(points, list, \" \"); for (i = 1; i <= n; i++) hits[list[i]] = 0 } ",
+        "  $2 == \"MISSING\" { print \"[cover] no cover table in the log of \" $3; bad = 1; next } ",
+        "  $2 == \"KNOWN\" { print \"[cover] no cover table in the log of \" $3 \", a known failure\"; next } ",
+        "  $2 == \"table\" { next } ",
+        "  !($2 in hits) { outside[$2] += $3; next } ",
+        "  { hits[$2] += $3 } ",
+        "  END { for (i = 1; i <= n; i++) { ",
+        "          printf \"[cover] suite %-28s %d\\n\", list[i], hits[list[i]]; ",
+        "          if (hits[list[i]] == 0) { print \"[cover] never hit: \" list[i]; bad = 1 } } ",
+        "        for (name in outside) printf \"[cover] suite %-28s %d, not required at the top level\\n\", name, outside[name]; ",
+        "        exit bad }'"};
+    rc = $system(script);
+    check(rc == 0, "a cover point of the plan was never hit, or a log holds no cover table");
+    finish(0);
   endtask
 
   // ===========================================================================
@@ -1208,7 +1423,7 @@ class ick_tests;
   endtask
 
   task review_desc_pause();
-    int per_group = int'($ceil(1008.0 / 13.44)) + 1;
+    int per_group = headroom_cells(PAUSE_D) - MAX_LEN + 1;
     int margin    = NP * per_group * NP;
     longint pause_seen = 0;
     $display("[review_desc_pause] descriptor margin %0d of %0d usable", margin, env.sizes.usable_descs);

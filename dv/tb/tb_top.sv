@@ -190,6 +190,9 @@ module tb_top;
     $finish;
   end
 
+  // APB cover points
+  always @(posedge pclk) if (env != null) env.model.cover_apb(vif.presetn, vif.psel, vif.rst_n);
+
   initial begin
     longint limit;
     if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 400000;

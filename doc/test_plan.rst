@@ -1,0 +1,309 @@
+===============================
+Ickworth-TM Verification Plan
+===============================
+
+1. Verification environment
+===========================
+
+Ickworth-TM is verified at two levels. Each unit has its own testbench in
+``dv/unit/`` with a bound checker from ``dv/checkers/``. The top level
+``ick_tm`` is verified by one class-based SystemVerilog testbench in
+``dv/tb/``, which sees the block only through its ports and the observation
+nets of the Interface Specification, section 13. Every expected value comes
+from the reference model or the specification and never from the RTL.
+
+The top-level testbench is built from the parts below.
+
+.. table:: Top-level testbench parts
+
+   ===================  =================  ====================================================
+   Part                 File               Function
+   ===================  =================  ====================================================
+   Top level            tb_top.sv          Clocks, pin packing, DUT, bound checker, watchdog
+   Interface            ick_tm_if.sv       Pins and observation nets, sized for the product
+   Traffic sources      ick_env.sv         Saturating, Bernoulli and on/off ingress ports
+   MAC model            ick_env.sv         Cell slots per port, one credit per freed slot
+   APB master           ick_env.sv         APB4 transfers on ``pclk``, checked on completion
+   Reference model      ick_model.sv       Admission, counters, grants, dequeues, pause
+   Cover points         ick_model.sv       Hit counters of section 4, printed per test
+   Tests                ick_tests.sv       Directed and random tests selected by ``+TEST``
+   Bound checker        ick_tm_checker.sv  Handshakes, decision latency, reset, pointer count
+   ===================  =================  ====================================================
+
+The reference model is a transaction-level copy of the specification. It
+decides every accepted descriptor at its acceptance cycle, lane 0 first, and
+compares the decision five cycles later. It follows every grant and dequeue,
+keeps the reference counts of the cells, and compares every observation net
+on every cycle with the counter changes delayed as the specification gives
+them. It evaluates the pause state of every group each cycle and compares
+``m_pause`` with it, and it predicts the value of every register read.
+
+The scheduler's picks cannot be seen, so strict priority is checked against
+the pick rule of section 10.2. A packet that starts on a port was picked no
+earlier than the end of the copy two before it, and a lower-level head that
+was ready by then must have gone first.
+
+A test passes when the simulator exits with 0 and prints ``TEST PASSED``,
+which it does only with no model, checker or test error. A test that is
+marked ``xfail`` in its list is a known failure, and its reason is given in
+section 3. Line and branch coverage of ``rtl/`` is taken with Verilator by
+running the same lists through ``make coverage``.
+
+2. Stimulus
+===========
+
+Traffic is made by one or more source objects, each standing for the 16
+ingress ports. A source picks the destination queue, length, multicast fan-out
+and priority of every packet and delays its ports at the wire rate of a 25GbE
+port unless the test scales time. Paused priorities start no new packet after
+the pause response delay ``D`` of the test (1000 cycles unless stated). The
+MAC of each egress port holds 32 cells, frees one every ``mac_period`` cycles
+and returns a credit per freed slot. Tests hold credits to build backlogs, and
+random ready on the grant streams and gaps on the enqueue lanes stress the
+handshakes.
+
+3. Tests
+========
+
+3.1 Top-level tests
+-------------------
+
+The top-level tests are listed below. The section column refers to the
+Interface Specification, or to this plan where it says so. Tests run at the layout size (4096 cells, 2048
+descriptors per pool) unless the seeds column gives ``P`` for the product size.
+
+.. table:: Top-level tests
+
+   ========================  ========  ===========================================================  ============  ==============
+   Test                      Seeds     Checks                                                       Section       Status
+   ========================  ========  ===========================================================  ============  ==============
+   smoke                     1, 2 P    Single packets of 1 to 36 cells, 16-port multicast,          4.2 to 4.5,   Passes
+                                       invalid descriptors counted once in INVALID_COUNT and in     5.2, 9.1
+                                       the INVALID drop counter of each queue of the bitmap
+   full_rate                 1, 3 P    Both enqueue and both dequeue lanes busy on every cycle      4.2, 10.3     Passes
+   dt_occupancy              1         Dynamic-threshold occupancy within 2 cells of                5.4           Passes
+                                       ``alpha M / (1 + alpha S)`` for three alphas and 1, 3, 5
+                                       active queues
+   study_sweep               1         Alpha codes 0 to 7 under on/off hot-spot traffic, drop       5.4, 9.1      Passes
+                                       counters read back
+   policies                  1, 7      Each policy at its boundaries, the packet checks in order,   5.3 to 5.5    Passes
+                                       the lossless charge, then random policies and levels
+   lossless_zero_drop        1         No lossless drop beside lossy unicast and 16-copy floods,    5.5, 8.1,     Passes
+                                       headroom of 111 cells for ``D`` = 1000                       8.2
+   multicast_sweep           1, 2      Fan-out 2, 5 and 16 at three multicast shares, with random   4.5, 7        Passes
+                                       grant ready and lane gaps
+   grant_continuity          1         No gap between the grants of a lane while pointers are       4.4           Known failure
+                                       plentiful
+   scheduler_shares          1         Level 2 not served while level 1 is backlogged               10.2          Passes
+   scheduler_idle_pick       1         A port without credit picks nothing, so a level 1 backlog    10.2          Passes
+                                       built meanwhile goes ahead of an older level 2 packet
+   scheduler_dwrr            1, 5      Cells of two level 1 queues with quanta 48 and 16 within     10.2          Passes
+                                       one longest packet plus one quantum of the model's deficit
+                                       round robin
+   multicast_accept_rate     1, 2 P    16-copy packets accepted at one per 8 cycles, with no drop   4.2           Passes
+   corner_free_realloc       1         Multicast pointers granted again soon after their release    7, 11         Passes
+   corner_last_pointer       1         Both lanes waiting on the last free pointer                  4.4, 11       Passes
+   corner_lower_threshold    1         Lowered maximum and pool drop later arrivals and keep        5.4           Passes
+                                       stored cells
+   corner_xon_dequeue        1         Repeated XOFF and XON crossings with dequeues                8.1, 11       Passes
+   corner_reset_nonempty     1         Core reset with every queue holding cells                    3.2           Passes
+   reset_core_traffic        1         Core reset in the middle of multicast traffic                3.2           Passes
+   reset_apb_transfer        1         APB reset during a write, with traffic running               3.3           Passes
+   reset_first_cycle         1         Credits ignored while ``rst_n`` is low and counted from      3.2, 3.3,     Passes
+                                       the next cycle up to the limit, acceptance in the first      10.1
+                                       ready cycle, PSLVERR during initialization, first access
+                                       after an APB reset
+   registers_map             1         Every mapped and unmapped offset, access types, strobes,     9.1           Passes
+                                       sticky flags
+   registers_commit          1         Commit accepted, refused and accepted at exactly NUM_CELLS   9.2           Passes
+   registers_live            1, 3      Commits during saturating traffic                            9.2, 9.3      Passes
+   registers_counters        1         Drop counters and watermarks after random traffic, then      9.1           Passes
+                                       their clearing writes
+   random_start              1, 5      Two-state random start value in every flip-flop              3.2           Passes
+   review_reset_multicast    1         Core reset while multicast copies are partly sent            3.2, 7        Passes
+   review_bank_backpressure  1         Free pointers of one then two banks with grant               4.4, 10.3     Passes
+                                       backpressure
+   review_credit_burst       1         Both dequeue lanes busy when every port is backlogged        10.3          Passes
+   review_collisions         1, 4      Both lanes on one queue and one group, lane 1 partly         11            Passes
+                                       admitted
+   review_lane_skew          1         All traffic on lane 0 with no descriptor drop                5.3, 6        Passes
+   review_order_36           1         A 36-cell packet and a later packet of the same queue on     6             Passes
+                                       the other lane leave in decision order
+   review_buffer_full_mcast  1         A 16-copy packet that fills the buffer exactly               5.3, 7        Passes
+   review_commit_headroom    1         Minimums and partitions refused when they reach into the     9.2           Passes
+                                       headroom
+   review_desc_pause         1 P       Pause on the descriptor margin with 16-copy traffic          8.1           Passes
+   cover_closure             1         Every cover point of section 4 hit by the list               Plan 5        Passes
+   ========================  ========  ===========================================================  ============  ==============
+
+One known failure remains. In ``grant_continuity`` a lane leaves gaps
+between the grants of admitted packets while many pointers are free. Section
+4.4 allows a gap only while the queue appends fall behind, and it is not yet
+decided whether every gap seen is of that kind.
+
+3.2 Unit tests
+--------------
+
+The unit tests are listed below by name, with the number of seeds and sizes
+each runs. Each runs its unit at a small size unless its options set the
+product or layout size.
+
+.. table:: Unit tests
+
+   =============  ===================  =====  ==================================================  ============  ======
+   Unit           Test                 Runs   Checks                                              Section       Status
+   =============  ===================  =====  ==================================================  ============  ======
+   admission      smoke                1      Single decisions on both lanes                      4.3, 5.3      Passes
+   admission      policy_boundaries    1      Each policy one cell either side of its limit       5.4           Passes
+   admission      alpha_codes          1      Dynamic threshold for alpha codes 0 to 7            5.4           Passes
+   admission      lane_collision       1      Both lanes on one queue and one group               5.7, 11       Passes
+   admission      lowered_threshold    1      Lowered limits with queues above them               5.4           Passes
+   admission      invalid_descriptors  1      Length 0, length above 36, empty bitmap             5.2           Passes
+   admission      buffer_full          1      BUFFER drops at the product size                    5.3           Passes
+   admission      buffer_full_layout   1      BUFFER drops at the layout size                     5.3           Passes
+   admission      desc_reserve         1      DESC drops against the reserve                      5.3           Passes
+   admission      headroom             1      Shared, headroom and HEADROOM drop order            5.5           Passes
+   admission      xon_release          1      XOFF and XON on every cause                         8.1           Passes
+   admission      always_ready         1      Ready held high with free record room               4.2           Passes
+   admission      commit_boundary      1      No packet mixes two configuration sets              9.3           Passes
+   admission      reset_mid_traffic    1      Reset in the middle of decisions                    3.2           Passes
+   admission      random_small_1       1      Random traffic of short packets                     5             Passes
+   admission      random_small_2       1      The same with another seed                          5             Passes
+   admission      random_large_1       1      Random traffic of long packets                      5             Passes
+   admission      random_large_2       1      The same with another seed                          5             Passes
+   admission      random_hot_1         1      Random traffic onto a few hot queues                5             Passes
+   admission      random_hot_2         1      The same with another seed                          5             Passes
+   admission      random_layout_1      1      Random traffic at the layout size                   5             Passes
+   admission      random_layout_2      1      The same with another seed                          5             Passes
+   egress         smoke                2      Single packets per port                             10            Passes
+   egress         random_mixed         2      Random levels, quanta and credits                   10.2          Passes
+   egress         full_rate            2      Both dequeue lanes busy                             10.3          Passes
+   egress         full_rate_short      1      The same with one-cell packets                      10.3          Passes
+   egress         dwrr_share           2      Deficit round robin shares                          10.2          Passes
+   egress         dwrr_48_16           2      Two queues with quanta 48 and 16                    10.2          Passes
+   egress         dwrr_36_12_12        2      Three queues with quanta 36, 12 and 12              10.2          Passes
+   egress         strict_priority      2      Lower level served first                            10.2          Passes
+   egress         credit_priority      2      Pick held until the port holds a credit             10.2          Passes
+   egress         credit_overflow      1      Credit saturation and sticky flag                   10.1          Passes
+   egress         multicast_bank       2      Bank rule for multicast cells                       10.3          Passes
+   egress         reset_mid            2      Reset with packets in flight                        3.2           Passes
+   egress         full_rate_multicast  2      Full rate with multicast copies                     10.3          Passes
+   egress         few_ports            1      Only a few ports backlogged                         10.3          Passes
+   free_cells     random               4      Random grants and releases, 64 to 32768 cells       4.4           Passes
+   free_cells     full_speed           2      Two grants and two releases per cycle               4.4           Passes
+   free_cells     long_packets         1      36-cell packets                                     4.4           Passes
+   free_cells     same_bank_release    2      Releases into one bank                              4.4           Passes
+   free_cells     sparse_records       2      Records arriving sparsely, grants without gaps      4.4           Passes
+   free_cells     one_bank             2      Free pointers in one bank only                      4.4           Passes
+   free_cells     two_banks            2      Free pointers in two banks                          4.4           Passes
+   free_cells     last_cell            2      Both lanes waiting on the last pointer              4.4, 11       Passes
+   free_cells     completion_stall     2      Completions held back                               4.2           Passes
+   free_cells     reset_mid            2      Reset with pointers out                             3.2           Passes
+   multicast      append_random        2      Random appends from both lanes                      6, 7          Passes
+   multicast      append_multicast     3      Appends of multicast copies                         7             Passes
+   multicast      append_unicast_rate  1      Two unicast appends per cycle                       4.2           Passes
+   multicast      append_one_lane      1      Appends from one lane                               4.2           Passes
+   multicast      append_fair          1      Both lanes served in turn                           4.2           Passes
+   multicast      refcount_random      1      Reference counts under random departures            7             Passes
+   multicast      refcount_pairs       2      Two copies of one cell in one cycle                 7, 11         Passes
+   multicast      refcount_dense       1      Dense departures                                    7             Passes
+   multicast      init_time            1      Initialization ends in time                         3.2           Passes
+   multicast      reset_mid_traffic    3      Reset with copies in flight                         3.2           Passes
+   queue_manager  short_subqueue       2      Sub-queues of one or two descriptors                6             Passes
+   queue_manager  both_appends         2      Two appends per cycle                               6             Passes
+   queue_manager  removals_one_pool    2      Removals from one descriptor pool                   6             Passes
+   queue_manager  sequence_merge       2      Departure order merged over four sub-queues         6             Passes
+   queue_manager  exhaust              3      Every usable descriptor in use                      6             Passes
+   queue_manager  random               4      Random appends and removals                         6             Passes
+   queue_manager  random_long          1      Long random run                                     6             Passes
+   queue_manager  reset_full           3      Reset with every descriptor in use                  3.2           Passes
+   queue_manager  link                 2      Descriptor links                                    6             Passes
+   registers      reset_values         1      Reset value of every register                       9.1           Passes
+   registers      access_types         1      RO, WO, RW and RW1C behaviour                       9.1           Passes
+   registers      byte_strobes         1      Partial writes                                      9.1           Passes
+   registers      commit               1      Fit check and copy to the active set                9.2           Passes
+   registers      drop_single          1      One drop counted                                    9.1           Passes
+   registers      drop_counters        1      Every drop counter                                  9.1           Passes
+   registers      drop_clear           1      Clearing writes                                     9.1           Passes
+   registers      drop_reset           1      Drop counters after reset                           3.2           Passes
+   registers      watermarks           1      Watermarks and their restart                        9.1           Passes
+   registers      sticky_errors        1      COMMIT_REFUSED, INVALID_SEEN, credit overflow       9.1           Passes
+   registers      unmapped             1      PSLVERR on unmapped and unaligned offsets           9.1           Passes
+   registers      core_reset           1      Accesses during core reset and initialization       3.2           Passes
+   registers      core_reset_mid       1      Core reset during an APB transfer                   3.3           Passes
+   registers      apb_reset_mid        1      APB reset during a transfer                         3.3           Passes
+   =============  ===================  =====  ==================================================  ============  ======
+
+4. Cover points
+===============
+
+The cover points are the events that the requirements name. Each is a hit
+counter in the reference model, sampled from the ports and observation nets
+through the model's own state, except the two APB points, which are sampled
+on ``pclk``. Every top-level test prints the table of hits at its end. The
+cover points are listed below, with the section of the Interface
+Specification that names each event.
+
+.. table:: Cover points
+
+   ===========================  ==================================================================  ========
+   Cover point                  Event                                                               Section
+   ===========================  ==================================================================  ========
+   lanes_same_queue             Both lanes accept in one cycle and both packets are admitted at     4.2, 11
+                                one queue
+   lane0_partial_shared_queue   Lane 0 packet admitted at some ports only, while lane 1 in the      5.7, 11
+                                same cycle uses one of its queues
+   drop_invalid                 A packet dropped with cause INVALID                                 5.2
+   drop_buffer                  A packet dropped with cause BUFFER                                  5.3
+   drop_desc                    A packet dropped with cause DESC                                    5.3
+   drop_ingress                 A packet dropped with cause INGRESS                                 5.3
+   drop_headroom                A packet dropped with cause HEADROOM                                5.5
+   drop_queue                   A packet dropped with cause QUEUE at a port                         5.4
+   drop_shared                  A packet dropped with cause SHARED at a port                        5.4
+   policy_sharing               A lossy packet decided at a queue with policy 0                     5.4
+   policy_partition             The same with policy 1                                              5.4
+   policy_max_length            The same with policy 2                                              5.4
+   policy_min_alloc             The same with policy 3                                              5.4
+   policy_dynamic               The same with policy 4                                              5.4
+   policy_reserved              The same with a reserved policy, 5 to 7                             5.4
+   alpha_0 to alpha_7           A dynamic-threshold decision with each alpha code                   5.4
+   mcast_release_regrant        A multicast cell granted again in the first or second cycle after   7, 11
+                                its release
+   last_pointer_both_lanes      Both lanes have a cell due for a grant while one pointer is free    4.4, 11
+   lowered_threshold_above      A commit lowers a maximum or the pool below the occupancy           5.4
+   xon_with_dequeue             A lossless group crosses XON in a cycle with a dequeue              8.1, 11
+   reset_all_queues_busy        Core reset while every queue holds cells                            3.2
+   same_cell_both_lanes         Two copies of one cell dequeued in one cycle                        7, 11
+   pause_on_group               Pause raised on ``TOTAL >= XOFF``                                   8.1
+   pause_on_shared              Pause raised on the shared-pool margin                              8.1
+   pause_on_desc                Pause raised on the descriptor margin                               8.1
+   pause_off_group              Pause released after a raise on the group count                     8.1
+   pause_off_shared             Pause released after a raise on the shared-pool margin              8.1
+   pause_off_desc               Pause released after a raise on the descriptor margin               8.1
+   commit_refused               A commit refused by its fit check                                   9.2
+   core_reset_mid_traffic       Core reset alone with packets in flight                             3.2
+   enq_first_ready_cycle        A descriptor accepted in the first ready cycle after a core reset   3.2
+   apb_reset_mid_traffic        APB reset alone while the core carries traffic                      3.3
+   apb_first_cycle_access       An APB transfer starting in the first cycle after an APB reset      3.3
+   ===========================  ==================================================================  ========
+
+The point ``last_pointer_both_lanes`` cannot be reached at the top level. The
+buffer check of section 5.3 counts every admitted cell in ``BUF`` before its
+grant, so a free pointer exists for every cell that waits. The meeting is
+reached in the free-cell unit test ``last_cell``, and the top-level count is
+printed but not required.
+
+5. Cover closure
+================
+
+The test ``cover_closure`` is the last line of the top-level list, so the
+runner starts it after every other top-level test. It waits until each of
+those tests has a result newer than its log in the run's log folder, then
+adds up the cover tables of their logs. It fails when a cover point of
+section 4 has no hit across the list, or when the log of a test that is not
+marked ``xfail`` holds no cover table. A known failure may stop before its
+table, as Verilator does at the first error. Run on
+its own, it reads the logs of the latest run. The log folder is the one the
+test runner writes (``build/test/dv/tb`` unless ``OUT`` is set), so a
+coverage run, which keeps its logs apart, is closed on the simulator's latest
+logs.
