@@ -325,6 +325,10 @@ module tb_free_cells #(
   task automatic grant_taken(input int lane);
     int cell_id = cell_of(m_grant_cell, lane);
     record_t rec;
+    if ($isunknown(m_grant_cell[lane*CELL_W+:CELL_W])) begin
+      fail($sformatf("lane %0d grants an unknown cell", lane));
+      return;
+    end
     if (sent_q[lane].size() == 0) begin
       fail($sformatf("lane %0d grant without a record", lane));
       return;
@@ -624,6 +628,40 @@ module tb_free_cells #(
     cmp_pct = 70;
   endtask
 
+  // Every pointer is granted once per round, then all come back
+  task automatic recycle(input int rounds);
+    bit seen[NUM_CELLS];
+    min_len = 1;
+    max_len = (MAX_PKT_CELLS < 4) ? MAX_PKT_CELLS : 4;
+    for (int round = 0; round < rounds; round++) begin
+      release_pct = 0;
+      fill_buffer();
+      wait_cycles(2);
+      if (obs_free_cells !== '0) begin
+        fail($sformatf("round %0d free count %0d with every cell stored", round, obs_free_cells));
+      end
+      if (pool.size() != NUM_CELLS) begin
+        fail($sformatf("round %0d holds %0d stored cells", round, pool.size()));
+      end
+      foreach (seen[c]) seen[c] = 0;
+      foreach (pool[k]) begin
+        if (seen[pool[k]]) fail($sformatf("round %0d granted cell %0d twice", round, pool[k]));
+        seen[pool[k]] = 1;
+      end
+
+      // Return in bursts so banks see both single and paired releases
+      release_pct = (round % 2 == 0) ? 100 : 40;
+      same_bank_pct = (round % 3 == 0) ? 100 : 30;
+      while (pool.size() != 0) wait_cycles(1);
+      release_pct = 0;
+      wait_cycles(4);
+      if (obs_free_cells !== COUNT_W'(NUM_CELLS)) begin
+        fail($sformatf("round %0d free count %0d after every release", round, obs_free_cells));
+      end
+    end
+    release_pct = 50;
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     void'($value$plusargs("CYCLES=%d", cycle_limit));
@@ -692,6 +730,9 @@ module tb_free_cells #(
         wait_cycles(200);
         cmp_pct = 100;
         wait_cycles(200);
+      end
+      "recycle": begin
+        recycle(12);
       end
       "reset_mid": begin
         for (int round = 0; round < 3; round++) begin
