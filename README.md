@@ -60,8 +60,9 @@ written in Verilog-2005 for 400 MHz on ASAP7, with a SystemVerilog testbench.
 
 ## Building and testing
 
-The test command is `make lint test elab`, which CI runs through `.ci/run`.
-The targets are listed below. Tool commands and options are kept in `tools/`.
+The test command is `make lint test elab formal coverage mutants`, which CI
+runs through `.ci/run`. The targets are listed below. Tool commands and
+options are kept in `tools/`, whose README gives the tool of each step.
 
 | Target | What it does |
 | --- | --- |
