@@ -576,34 +576,27 @@ class ick_tests;
   // Grant continuity
   // ===========================================================================
   task grant_continuity();
-    env.start();
-    model.check_grant_gaps = 1;
-    env.traffic.mode       = T_SATURATE;
-    env.traffic.len_min    = 1;
-    env.traffic.len_max    = 8;
-    env.traffic.mcast_prob = 0.3;
-    foreach (env.mac_period[p]) env.mac_period[p] = 1;
-    env.cycles(4000);
-    env.traffic.len_max    = 1;
-    env.cycles(2000);
-    $display("[grant_continuity] %0d gaps between grants", model.grant_gap_count);
-    finish();
+    grant_gaps("grant_continuity", 0.3);
   endtask
 
   // Unicast packets need one queue append each, which never falls behind the
   // two grant lanes, so no gap is allowed at all here.
   task grant_continuity_unicast();
+    grant_gaps("grant_continuity_unicast", 0.0);
+  endtask
+
+  task grant_gaps(string name, real mcast_prob);
     env.start();
     model.check_grant_gaps = 1;
     env.traffic.mode       = T_SATURATE;
     env.traffic.len_min    = 1;
     env.traffic.len_max    = 8;
-    env.traffic.mcast_prob = 0.0;
+    env.traffic.mcast_prob = mcast_prob;
     foreach (env.mac_period[p]) env.mac_period[p] = 1;
     env.cycles(4000);
     env.traffic.len_max    = 1;
     env.cycles(2000);
-    $display("[grant_continuity_unicast] %0d gaps between grants", model.grant_gap_count);
+    $display("[%s] %0d gaps between grants", name, model.grant_gap_count);
     finish();
   endtask
 
