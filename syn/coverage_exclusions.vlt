@@ -3,6 +3,5 @@
 // =============================================================================
 `verilator_config
 
-// Same-address read and write poisons the read data in simulation only, and
-// every caller forwards around it
-coverage_off -file "*rtl/ick_ram_1r1w.v" -lines 93
+// No line or branch of rtl/ is excluded. The lines left uncovered are listed
+// by the coverage run.
