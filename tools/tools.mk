@@ -19,4 +19,4 @@ ELAB_MACROS    := --ours syn/models/fakeregfile_128x64.v
 # -----------------------------------------------------------------------------
 # Programs that CI calls
 # -----------------------------------------------------------------------------
-CI_TOOLS       := $(SIM) $(SYNTH) verilator slang bash awk timeout xargs shuf find sed
+CI_TOOLS       := $(SIM) $(SYNTH) verilator verilator_coverage slang yosys sby eqy bash awk timeout xargs shuf find sed tar
