@@ -94,6 +94,7 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
                                        grant ready and lane gaps
    grant_continuity          1         No gap between the grants of a lane while pointers are       4.4           Known failure
                                        plentiful
+   grant_continuity_unicast  1         The same traffic without multicast: no gap at all            4.4           Passes
    scheduler_shares          1         Level 2 not served while level 1 is backlogged               10.2          Passes
    scheduler_idle_pick       1         A port without credit picks nothing, so a level 1 backlog    10.2          Passes
                                        built meanwhile goes ahead of an older level 2 packet
@@ -137,9 +138,12 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
    ========================  ========  ===========================================================  ============  ==============
 
 One known failure remains. In ``grant_continuity`` a lane leaves gaps
-between the grants of admitted packets while many pointers are free. Section
-4.4 allows a gap only while the queue appends fall behind, and it is not yet
-decided whether every gap seen is of that kind.
+between the grants of admitted packets while many pointers are free. Every
+gap was traced to a completed packet waiting for its queue appends, which
+section 4.4 allows, but the test still checks for no gap at all and stays in
+the list as a known failure. ``grant_continuity_unicast`` runs the same
+traffic without multicast, where the appends always keep up, and passes with
+no gap.
 
 3.2 Unit tests
 --------------
