@@ -29,11 +29,20 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY  = fake.*
 
 # -----------------------------------------------------------------------------
-# Floorplan and placement
+# Floorplan, placement and routing
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION = 40
+# Standard cells take about 60% of the area and the register-file macros the
+# rest. A 35% utilization leaves the router channels between the macro
+# columns, whose pins sit on one edge.
+export CORE_UTILIZATION  = 35
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN      = 2
-export PLACE_DENSITY    = 0.55
-export MACRO_PLACE_HALO = 2 2
-export TNS_END_PERCENT  = 100
+export CORE_MARGIN       = 2
+# The placer spreads cells to the lowest density the core allows plus this
+# margin, rather than to a fixed density, so congested regions thin out.
+export PLACE_DENSITY_LB_ADDON = 0.20
+export MACRO_PLACE_HALO  = 2 2
+# Timing repair works on every violating endpoint, not only the worst ones.
+export TNS_END_PERCENT   = 100
+# The router's stock iteration limit: a run ends when its violations are
+# cleared or after 64 iterations.
+export DETAILED_ROUTE_END_ITERATION = 64
