@@ -103,6 +103,7 @@ class ick_tests;
       "scheduler_shares":         scheduler_shares();
       "scheduler_idle_pick":      scheduler_idle_pick();
       "scheduler_dwrr":           scheduler_dwrr();
+      "dt_dwrr":                  dt_dwrr();
       "multicast_accept_rate":    multicast_accept_rate();
       "cover_closure":            cover_closure();
       "corner_free_realloc":      corner_free_realloc();
@@ -755,6 +756,8 @@ class ick_tests;
     check(model.counts.q[0] > 0 && model.counts.q[1] > 0, "a backlogged queue ran empty");
     finish();
   endtask
+
+  `include "ick_tests_dwrr.svh"
 
   // ===========================================================================
   // Corner cases
