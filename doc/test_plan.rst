@@ -311,3 +311,55 @@ its own, it reads the logs of the latest run. The log folder is the one the
 test runner writes (``build/test/dv/tb`` unless ``OUT`` is set), so a
 coverage run, which keeps its logs apart, is closed on the simulator's latest
 logs.
+
+6. Planted faults
+=================
+
+Each row of ``dv/mutants/mutants.tsv`` plants one fault, a single changed
+line, in a copy of the RTL under the build folder and never in ``rtl/``
+itself, then runs the tests named in the row. The lines are drawn with
+``shuf`` from the committed random source, from every unit except the top
+level, the RAM wrapper and the synchronizer, and half of them in control
+logic (conditions, handshakes, state and selects). The fault of each line is
+picked from a fixed list of operators, which swap a comparison, logic,
+arithmetic or bitwise operator, drop a negation, flip a constant bit or a lane
+index, or invert a condition. ``dv/mutants/draw --unit NAME`` restricts a draw
+to the files of one unit. Later draws only add rows, and a row leaves the
+table only when it no longer builds or its line is gone.
+
+A row is caught when one of its tests fails, and a stop by the testbench's
+cycle watchdog counts as a failure. A build error or a wall-clock time-out is
+not a catch, and the tests of the selected rows must first pass on the
+unchanged RTL. A row that no test can catch is proved equivalent to its
+original module by ``dv/mutants/prove`` (EQY at 64 cells, 2 ports and 2
+classes) or waived with a written reason, and at most two rows of the whole
+table may be waived. ``make mutants`` runs the rows of every unit listed in
+``dv/mutants/units_in_ci.txt``.
+
+A row finds its line by the line number in the row and checks that the line
+still reads as the old text, with tabs and the indentation ignored. A row
+whose line has moved is reported as gone and fails the run, so the line
+numbers must follow every edit of the RTL above a drawn line.
+
+The outcomes by unit are listed below, as measured by ``make mutants``. Rows
+m01 to m30 were drawn across every unit, and rows m31 to m46 from the queue
+manager and the egress scheduler alone. Rows m31 to m46 were last run on their
+own, through the same script with their ids.
+
+.. table:: Planted faults by unit
+
+   =============  ====  ======  ==========  ======
+   Unit           Rows  Caught  Equivalent  Waived
+   =============  ====  ======  ==========  ======
+   admission      12    11      0           1
+   egress         9     8       0           1
+   free_cells     5     5       0           0
+   lossless       2     2       0           0
+   multicast      5     4       1           0
+   queue_manager  8     6       2           0
+   registers      5     4       1           0
+   Total          46    40      4           2
+   =============  ====  ======  ==========  ======
+
+Rows m33 and m41 narrow a zero constant that the assignment or the compare
+widens again, so the module is unchanged, and both are proved equivalent.
