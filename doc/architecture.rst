@@ -150,6 +150,79 @@ count.
    Drop counters       Registers        128 queues x 7 causes x 32           accumulators flushed by RMW
    ==================  ===============  ===================================  ===========================
 
+3.3 RAM wrapper
+---------------
+
+Every memory is an ``ick_ram_1r1w`` with one write and one read port. The
+result of a read depends on when the entry was last written, as listed below.
+
+.. table:: Read results of ick_ram_1r1w
+
+   ==========================================  =============================================
+   Last write to the entry                     Read data, in the cycle after rd_en
+   ==========================================  =============================================
+   In an earlier cycle than the read           The written data
+   In the same cycle as the read               Undefined (X in simulation)
+   ==========================================  =============================================
+
+Read data holds until the next read. Callers forward same-cycle collisions
+themselves. The simulations use a flop array. With ``ICK_USE_MACROS``
+defined (synthesis, lint, elaboration and the gate-level test) every array
+of more than 4,096 bits is tiled from ``fakeregfile_128x64`` macros of
+128 words of 64 bits, each with a per-bit write mask.
+
+An entry of at most 32 bits shares a macro word with others. The number of
+entries in a word is the largest power of two not above 64 divided by the
+width, so the entry's slot is the low address bits and no divide is needed.
+A write sets only its own slot through the write mask, with no
+read-modify-write. The power of two gives the reference counts 8 slots a
+word instead of 12. The macros of each memory are listed below, for both
+sizes.
+
+.. table:: Register-file macros
+
+   ======================  ===========  ==============  ==================  ==================
+   Memory                  Entry bits   Entries a word  Macros, 32,768      Macros, 4,096
+                                                        cells               cells
+   ======================  ===========  ==============  ==================  ==================
+   Cell links              15 / 12      4               4 x 16              4 x 2
+   Reference counts        5 / 5        8               4 x 8               4 x 1
+   Free-pointer pairs      26 / 20      2               4 x 16              4 x 2
+   Descriptor free lists   14 / 11      4               4 x 16              4 x 2
+   Descriptors             64 / 58      1               4 x 128             4 x 16
+   Drop counters           224          1               4                   4
+   ======================  ===========  ==============  ==================  ==================
+
+``make synth`` counts 740 macros (203,639 um2) at 32,768 cells and 96 macros
+(26,418 um2) at 4,096 cells.
+
+The write enable, address, data and mask are registered inside the wrapper,
+so a write reaches the macros one cycle after wr_en. The address, data and
+mask registers are copied once for every group of up to 16 macros, and each
+macro row has its own enable register, so no register drives more than 16
+macro pins. The copies carry the ``keep`` attribute to stop synthesis from
+joining them. These registers have no reset. They load wr_en on every cycle,
+and the units hold wr_en low in reset, so no write reaches a macro after the
+first cycle of reset.
+
+The macros are taken to return X under the write mask, and the stored bits
+elsewhere, when a read meets a write to the same word, because a 1R1W
+register file has separate read and write bitlines. The model in
+``syn/models`` behaves this way, and the wrapper relies on nothing more. A
+read of the entry whose write is landing is answered from the wrapper's
+copy of that write. A read of another entry of the same word takes its bits
+from the macro. In simulation, a read of the entry written in the same cycle
+returns X, as the flop array does, although the macros would return the old
+data. A unit that fails to forward a collision therefore still shows X.
+
+The read address pins are driven by rd_addr directly, and each row's read
+enable by rd_en and a one-hot decode of the row bits. A register on the
+read address would add a cycle of read latency that the units do not allow,
+so this net is left to the buffers placed by synthesis and layout. The
+one-hot row and slot selects are registered with the read, so the read data
+is an AND-OR of the macro outputs under these selects, followed by the
+forward select, in the cycle after the macro's clock-to-output delay.
+
 4. Egress path
 ==============
 

@@ -7,3 +7,4 @@ dv/checkers/ick_tm_checker.sv
 dv/tb/ick_tm_if.sv
 dv/tb/ick_tb_pkg.sv
 dv/tb/tb_top.sv
+-y syn/models

@@ -4,12 +4,12 @@
 module fakeregfile_128x64 (
     input  wire        wclk,
     input  wire        wen_in,
-    input  wire [6:0]  waddr_in,
+    input  wire [ 6:0] waddr_in,
     input  wire [63:0] wdata_in,
     input  wire [63:0] wmask_in,
     input  wire        rclk,
     input  wire        ren_in,
-    input  wire [6:0]  raddr_in,
+    input  wire [ 6:0] raddr_in,
     output reg  [63:0] rdata_out
 );
 
@@ -19,11 +19,15 @@ module fakeregfile_128x64 (
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
   end
 
-  // Same-address read and write in one cycle has no defined result
+  // A read of the word being written returns X under the write mask and the
+  // stored bits elsewhere, because read and write have their own bitlines.
   always @(posedge rclk) begin
     if (ren_in) begin
-      if (wen_in && (waddr_in == raddr_in)) rdata_out <= {64{1'bx}};
-      else rdata_out <= mem[raddr_in];
+      if (wen_in && (waddr_in == raddr_in)) begin
+        rdata_out <= (mem[raddr_in] & ~wmask_in) | ({64{1'bx}} & wmask_in);
+      end else begin
+        rdata_out <= mem[raddr_in];
+      end
     end
   end
 
