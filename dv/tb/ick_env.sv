@@ -3,9 +3,29 @@
 // =============================================================================
 
 // -----------------------------------------------------------------------------
+// 25GbE wire time in core cycles
+// -----------------------------------------------------------------------------
+localparam int LINE_MBPS        = 25000;
+localparam int CORE_MHZ         = 400;
+localparam int CELL_BYTES       = 256;
+localparam int MIN_FRAME_BYTES  = 64;
+localparam int WIRE_EXTRA_BYTES = 20;
+
+function automatic real wire_cycles(int bytes);
+  return real'(8 * bytes) * CORE_MHZ / LINE_MBPS;
+endfunction
+
+// shortest frame that fills len cells
+function automatic int frame_bytes(int len);
+  return (len <= 1) ? MIN_FRAME_BYTES : (len - 1) * CELL_BYTES + 1;
+endfunction
+
+// -----------------------------------------------------------------------------
 // Traffic source knobs and per-port state
 // -----------------------------------------------------------------------------
 typedef enum int {T_OFF, T_SATURATE, T_BERNOULLI, T_ONOFF} ick_traffic_mode_t;
+
+typedef class ick_env;
 
 class ick_traffic;
   ick_traffic_mode_t mode;
@@ -30,6 +50,9 @@ class ick_traffic;
   real       target_load [$];
   real       same_queue_prob;
   int        max_backlog;
+  bit        line_rate;
+  bit        last_longest;
+  ick_env    env;
 
   real       next_time [NP];
   bit        on        [NP];
@@ -39,8 +62,8 @@ class ick_traffic;
   function new();
     mode            = T_OFF;
     load            = 1.0;
-    frame_cycles    = 13.44;
-    cell_cycles     = 32.77;
+    frame_cycles    = wire_cycles(MIN_FRAME_BYTES + WIRE_EXTRA_BYTES);
+    cell_cycles     = wire_cycles(CELL_BYTES);
     burst_cells     = 100.0;
     src_mask        = 16'hFFFF;
     dst_mask        = 16'hFFFF;
@@ -57,6 +80,8 @@ class ick_traffic;
     lane_mode       = 0;
     same_queue_prob = 0.0;
     max_backlog     = 8;
+    line_rate       = 0;
+    last_longest    = 0;
     foreach (next_time[s]) begin
       next_time[s] = 0;
       on[s]        = 0;
@@ -134,7 +159,18 @@ class ick_traffic;
 
   function real packet_time(int len);
     real t = len * cell_cycles;
+    if (line_rate) return wire_cycles(frame_bytes(len) + WIRE_EXTRA_BYTES);
     return (t > frame_cycles) ? t : frame_cycles;
+  endfunction
+
+  // A worst-case lossless port makes its last frame before it reacts to pause
+  // a longest one, so the cells sent during the response are the most possible.
+  function void stretch_last(longint cycle, int src, ick_pkt packet);
+    longint next_start = longint'($ceil(next_time[src] + packet_time(packet.len)));
+    bit [127:0] seen;
+    if (!last_longest || env == null || next_start - env.pause_delay > cycle) return;
+    seen = env.pause_seen(next_start);
+    if (seen[src * NC + packet.prio]) packet.len = MAX_LEN;
   endfunction
 
   function real source_load(int src);
@@ -194,6 +230,7 @@ class ick_traffic;
         next_time[src] += frame_cycles;
         continue;
       end
+      stretch_last(cycle, src, packet);
       fifo[lane].push_back(packet);
       next_time[src] += packet_time(packet.len);
       if (mode == T_ONOFF && urand() < real'(packet.len) / burst_cells) on[src] = 0;
@@ -538,6 +575,11 @@ class ick_env;
   // ---------------------------------------------------------------------------
   // Next-cycle inputs
   // ---------------------------------------------------------------------------
+  // Pause as a port that reacts after pause_delay sees it in cycle at
+  function bit [127:0] pause_seen(longint at);
+    return (at > pause_delay) ? pause_history[(at - pause_delay) % 1024] : '0;
+  endfunction
+
   function void drive(ick_sample s);
     bit [15:0] credit = 0;
     bit [127:0] paused;

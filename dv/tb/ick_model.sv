@@ -185,6 +185,43 @@ class ick_tm_model;
   ick_cover  cov;
 
   // ---------------------------------------------------------------------------
+  // Corner and review events
+  // ---------------------------------------------------------------------------
+  longint     mcast_regrant_first;
+  longint     last_pointer_waits;
+  longint     lowered_above;
+  longint     lowered_drops;
+  bit         lowered_queue    [NQ];
+  longint     xon_on_release;
+  longint     xon_on_release_charge;
+  bit [127:0] landed_release;
+  bit [127:0] landed_charge;
+  longint     resets_all_queues_held;
+  int         queues_held_at_reset;
+  bit         stale_refcount   [int];
+  bit         stale_regranted  [int];
+  longint     stale_at_reset;
+  longint     stale_regrants;
+  longint     stale_releases;
+  int         bank_free        [4];
+  longint     bank_return_at   [$];
+  int         bank_return_bank [$];
+  longint     bank_turn_waits;
+  longint     lane0_partial_cross;
+  int         lane_descs       [2];
+  longint     lane_over_pool;
+  longint     desc_reserve_saves;
+  int         overtaken_by     [int];
+  longint     order_overtaken;
+  ick_pkt     freed_pkt        [int];
+  int         freed_idx        [int];
+  longint     mcast_regrant_early;
+  longint     min_admit_no_room;
+  longint     headroom_charges;
+  longint     desc_only_xoff;
+  longint     single_cell_pairs;
+
+  // ---------------------------------------------------------------------------
   // Packets, queues, cells and ports
   // ---------------------------------------------------------------------------
   ick_pkt    awaited          [2][$];
@@ -285,6 +322,15 @@ class ick_tm_model;
     foreach (port_done[p]) port_done[p].delete();
     foreach (xoff_cause[g]) xoff_cause[g] = 0;
     foreach (pending[i]) pending[i].delete();
+    foreach (bank_free[b]) bank_free[b] = sizes.num_cells / 4;
+    bank_return_at.delete();
+    bank_return_bank.delete();
+    lane_descs = '{0, 0};
+    overtaken_by.delete();
+    freed_pkt.delete();
+    freed_idx.delete();
+    stale_regranted.delete();
+    foreach (lowered_queue[q]) lowered_queue[q] = 0;
     xoff           = 0;
     pause_expected = 0;
     pause_known    = 0;
@@ -381,12 +427,16 @@ class ick_tm_model;
 
   function void apply_pending();
     int slot = cycle % 8;
+    landed_release = 0;
+    landed_charge  = 0;
     for (int i = 0; i < pending[slot].size(); i++) begin
       ick_delta_t change = pending[slot][i];
       if (change.queue >= 0) visible.q[change.queue] += change.queue_cells;
       if (change.group >= 0) begin
         visible.gs[change.group] += change.group_shared;
         visible.gh[change.group] += change.group_headroom;
+        if (change.group_shared < 0 || change.group_headroom < 0) landed_release[change.group] = 1;
+        if (change.group_shared > 0 || change.group_headroom > 0) landed_charge[change.group] = 1;
       end
       visible.buf_used   += change.buffer;
       visible.sh         += change.shared;
@@ -439,12 +489,15 @@ class ick_tm_model;
                             total >= active.xoff[r]};
       if (on_cause != 0) begin
         if (active.lossless[r]) cover_pause("pause_on", on_cause & ~xoff_cause[g]);
+        if (active.lossless[r] && !xoff[g] && on_cause == 3'b100) desc_only_xoff++;
         xoff[g] = 1;
         xoff_cause[g] |= on_cause;
       end else if (total < active.xon[r] && shfree >= active.shared_xon_margin &&
                    dfree >= active.desc_xon_margin) begin
         if (xoff[g] && active.lossless[r]) begin
           xon_events++;
+          if (landed_release[g]) xon_on_release++;
+          if (landed_release[g] && landed_charge[g]) xon_on_release_charge++;
           cover_pause("pause_off", xoff_cause[g]);
           if (s.deq_valid != 0) cov.hit("xon_with_dequeue");
         end
@@ -483,6 +536,7 @@ class ick_tm_model;
     if (s.deq_valid == 2'b11) begin
       check_bank_rule(s);
       if (s.deq_cell[0] == s.deq_cell[1]) cov.hit("same_cell_both_lanes");
+      if (s.deq_sop == 2'b11 && s.deq_eop == 2'b11) single_cell_pairs++;
     end
 
     for (int i = 0; i < 2; i++)
@@ -582,10 +636,12 @@ class ick_tm_model;
       cell_deps.delete(ptr);
       cell_free_at[ptr]   = cycle + 3;
       cell_was_mcast[ptr] = packet.copies > 1;
+      note_release(packet, idx, ptr);
     end
     if (idx == packet.len - 1) begin
       counts.desc--;
       change.descs = -1;
+      lane_descs[packet.lane]--;
       port_busy[p]        = 0;
       queue_head_since[q] = cycle;
       packet.copies_left--;
@@ -644,6 +700,7 @@ class ick_tm_model;
 
   function void grants(ick_sample s);
     grant_gaps(s);
+    note_grant_wait(s);
     if (s.obs_free == 1 && s.grant_valid != 0 && due_grants(0) && due_grants(1))
       cov.hit("last_pointer_both_lanes");
     for (int i = 0; i < 2; i++) begin
@@ -669,13 +726,14 @@ class ick_tm_model;
         fail($sformatf("lane %0d grants pointer %0d out of range", i, ptr));
       if (cell_pkt.exists(ptr))
         fail($sformatf("lane %0d grants pointer %0d still held by %s", i, ptr, cell_pkt[ptr].show()));
-      else if (cell_free_at.exists(ptr) && cell_free_at[ptr] > cycle)
-        fail($sformatf("lane %0d grants pointer %0d in the cycle of its release", i, ptr));
+      else if (cell_free_at.exists(ptr) && cell_free_at[ptr] + 1 > cycle)
+        fail($sformatf("lane %0d grants pointer %0d before the cycle after it is counted free", i, ptr));
       if (cell_free_at.exists(ptr)) begin
-        if (cell_free_at[ptr] == cycle) fast_reuse++;
-        if (cycle - cell_free_at[ptr] <= 1 && cell_was_mcast[ptr]) cov.hit("mcast_release_regrant");
+        if (cell_free_at[ptr] + 1 == cycle) fast_reuse++;
+        if (cell_free_at[ptr] + 1 == cycle && cell_was_mcast[ptr]) cov.hit("mcast_release_regrant");
         if (reuse_gap == 0 || cycle - cell_free_at[ptr] + 1 < reuse_gap) reuse_gap = cycle - cell_free_at[ptr] + 1;
       end
+      note_grant(packet, ptr);
       lane_grants[i]++;
       packet.cells.push_back(ptr);
       cell_pkt[ptr]  = packet;
@@ -686,6 +744,7 @@ class ick_tm_model;
       if (idx == packet.len - 1) begin
         packet.complete   = 1;
         packet.done_cycle = cycle;
+        note_completion(i, packet);
         void'(to_grant[i].pop_front());
       end
     end
@@ -752,6 +811,7 @@ class ick_tm_model;
       if ((both[0].admit & both[1].admit) != 0) cov.hit("lanes_same_queue");
       if (both[0].admit != 0 && both[0].admit != both[0].dest && (both[0].dest & both[1].dest) != 0)
         cov.hit("lane0_partial_shared_queue");
+      if (both[0].admit != 0 && (both[0].dest & ~both[0].admit & both[1].dest) != 0) lane0_partial_cross++;
     end
   endfunction
 
@@ -810,8 +870,13 @@ class ick_tm_model;
         packet.admit[p] = 1;
       else
         drop_count[p * NC + packet.cls][packet.cause[p]]++;
+      if (packet.cause[p] inside {C_QUEUE, C_SHARED} && lowered_queue[p * NC + packet.cls] &&
+          above_limit(active, p * NC + packet.cls))
+        lowered_drops++;
     end
 
+    if (packet.lossless && drop_all == C_ADMIT && sizes.usable_descs - counts.desc - active.desc_reserve < k)
+      desc_reserve_saves++;
     cover_causes(packet);
     if (packet.lossless && packet.admit != packet.dest) lossless_drops++;
     if (packet.admit == 0) return;
@@ -839,13 +904,19 @@ class ick_tm_model;
       P_MAXLEN:
         return (qn > active.max_q[q]) ? C_QUEUE : room ? C_ADMIT : C_SHARED;
       P_MINALLOC: begin
-        if (qn <= active.min_q[q]) return C_ADMIT;
+        if (qn <= active.min_q[q]) begin
+          if (!room) min_admit_no_room++;
+          return C_ADMIT;
+        end
         return (qn > active.max_q[q]) ? C_QUEUE : room ? C_ADMIT : C_SHARED;
       end
       P_DYNAMIC: begin
         longint lhs  = 4 * longint'(qn);
         longint rhs  = (longint'(active.shared_size) - counts.sh) * (longint'(1) << a);
-        if (qn <= active.min_q[q]) return C_ADMIT;
+        if (qn <= active.min_q[q]) begin
+          if (!room) min_admit_no_room++;
+          return C_ADMIT;
+        end
         return (lhs > rhs) ? C_QUEUE : room ? C_ADMIT : C_SHARED;
       end
       default:
@@ -861,11 +932,14 @@ class ick_tm_model;
     packet.copies_left = packet.copies;
     counts.buf_used += n;
     counts.desc     += packet.copies;
+    lane_descs[packet.lane] += packet.copies;
+    if (lane_descs[packet.lane] > sizes.usable_descs / 2) lane_over_pool++;
     change.buffer = n;
     change.descs  = packet.copies;
     change.group  = packet.group;
     if (packet.headroom) begin
       counts.hr += n;
+      headroom_charges++;
       counts.gh[packet.group] += n;
       change.headroom       = n;
       change.group_headroom = n;
@@ -899,6 +973,7 @@ class ick_tm_model;
     foreach (counts.q[q]) if (counts.q[q] == 0) all_busy = 0;
     if (all_busy) cov.hit("reset_all_queues_busy");
     if (!idle() && presetn_last) cov.hit("core_reset_mid_traffic");
+    note_reset();
   endfunction
 
   // A commit that leaves a queue or the shared pool above its lowered limit
@@ -909,6 +984,7 @@ class ick_tm_model;
           next.max_q[q] < active.max_q[q])
         above = 1;
     if (above) cov.hit("lowered_threshold_above");
+    note_lowered(next);
   endfunction
 
   // APB side, sampled on pclk
@@ -916,6 +992,122 @@ class ick_tm_model;
     if (presetn_last && !presetn && core_rst_n && !idle()) cov.hit("apb_reset_mid_traffic");
     if (!presetn_last && presetn && psel) cov.hit("apb_first_cycle_access");
     presetn_last = presetn;
+  endfunction
+
+  // ===========================================================================
+  // Corner and review events
+  // ===========================================================================
+  // Queues holding cells, and multicast cells with some copies gone, as the
+  // reset takes them
+  function void note_reset();
+    queues_held_at_reset = 0;
+    foreach (counts.q[q]) if (counts.q[q] > 0 && visible.q[q] > 0) queues_held_at_reset++;
+    if (queues_held_at_reset == NQ) resets_all_queues_held++;
+    foreach (cell_deps[ptr])
+      if (cell_deps[ptr] > 0 && cell_pkt.exists(ptr) && cell_pkt[ptr].copies > 1 && !stale_refcount.exists(ptr)) begin
+        stale_refcount[ptr] = 1;
+        stale_at_reset++;
+      end
+  endfunction
+
+  // A queue is above its limit when a lossy packet of one cell would be dropped
+  // by its policy for the queue count or for the shared pool it already holds.
+  function bit above_limit(ick_cfg cfg, int q);
+    int     occupancy = counts.q[q];
+    longint room      = longint'(cfg.shared_size) - counts.sh;
+    if (occupancy == 0) return 0;
+    case (cfg.policy[q])
+      P_PARTITION: return occupancy > cfg.max_q[q];
+      P_MAXLEN:    return occupancy > cfg.max_q[q] || room < 0;
+      P_MINALLOC:  return occupancy > cfg.max_q[q] || (occupancy > cfg.min_q[q] && room < 0);
+      P_DYNAMIC:   return occupancy > cfg.min_q[q] && (4 * longint'(occupancy) > room * (longint'(1) << cfg.alpha[q]) || room < 0);
+      default:     return room < 0;
+    endcase
+  endfunction
+
+  function void note_lowered(ick_cfg next);
+    for (int q = 0; q < NQ; q++) begin
+      bit now_above = above_limit(next, q);
+      if (now_above && !above_limit(active, q)) begin
+        lowered_above++;
+        lowered_queue[q] = 1;
+      end else if (!now_above)
+        lowered_queue[q] = 0;
+    end
+  endfunction
+
+  // A copy of the packet has sent cell idx and still has its successor to send
+  function bit successor_pending(ick_pkt packet, int idx);
+    foreach (port_busy[p])
+      if (port_busy[p] && port_pkt[p] == packet && port_idx[p] == idx + 1) return 1;
+    return 0;
+  endfunction
+
+  function void note_release(ick_pkt packet, int idx, int ptr);
+    bank_return_at.push_back(cycle + 3);
+    bank_return_bank.push_back(ptr % 4);
+    if (stale_regranted.exists(ptr)) begin
+      stale_releases++;
+      stale_regranted.delete(ptr);
+    end
+    if (packet.copies > 1 && idx < packet.len - 1) begin
+      freed_pkt[ptr] = packet;
+      freed_idx[ptr] = idx;
+    end
+  endfunction
+
+  // Both lanes with a cell due and one free pointer, and a lane stalled on a
+  // cell with a successor while every other free pointer lies in its bank
+  function void note_grant_wait(ick_sample s);
+    int avail [4];
+    while (bank_return_at.size() > 0 && bank_return_at[0] <= cycle) begin
+      bank_free[bank_return_bank.pop_front()]++;
+      void'(bank_return_at.pop_front());
+    end
+    if (visible.free_cells == 1 && due_grants(0) && due_grants(1)) last_pointer_waits++;
+
+    avail = bank_free;
+    for (int i = 0; i < 2; i++) if (s.grant_valid[i]) avail[s.grant_cell[i] % 4]--;
+    for (int i = 0; i < 2; i++) begin
+      int bank = s.grant_cell[i] % 4;
+      bit held = s.grant_valid[i] && !s.grant_ready[i] && to_grant[i].size() > 0 &&
+                 to_grant[i][0].cells.size() < to_grant[i][0].len - 1;
+      bit other_wants = due_grants(1 - i) && !(s.grant_valid[1 - i] && !s.grant_ready[1 - i]);
+      if (held && other_wants && avail[bank] > 0 &&
+          avail[0] + avail[1] + avail[2] + avail[3] == avail[bank])
+        bank_turn_waits++;
+    end
+  endfunction
+
+  function void note_grant(ick_pkt packet, int ptr);
+    if (cell_free_at.exists(ptr) && cell_free_at[ptr] + 1 == cycle && cell_was_mcast[ptr]) mcast_regrant_first++;
+    if (stale_refcount.exists(ptr)) begin
+      if (packet.copies > 1) begin
+        stale_regrants++;
+        stale_regranted[ptr] = 1;
+      end
+      stale_refcount.delete(ptr);
+    end
+    if (freed_pkt.exists(ptr)) begin
+      if (successor_pending(freed_pkt[ptr], freed_idx[ptr])) mcast_regrant_early++;
+      freed_pkt.delete(ptr);
+      freed_idx.delete(ptr);
+    end
+    bank_free[ptr % 4]--;
+  endfunction
+
+  // An older packet of a shared queue still granting on the other lane is
+  // overtaken by this one
+  function void note_completion(int lane, ick_pkt packet);
+    for (int k = 0; k < to_grant[1 - lane].size(); k++) begin
+      ick_pkt older = to_grant[1 - lane][k];
+      if (older.id < packet.id && older.cls == packet.cls && (older.admit & packet.admit) != 0)
+        overtaken_by[older.id]++;
+    end
+    if (overtaken_by.exists(packet.id)) begin
+      if (overtaken_by[packet.id] >= 2) order_overtaken++;
+      overtaken_by.delete(packet.id);
+    end
   endfunction
 
   // ===========================================================================

@@ -97,6 +97,8 @@ class ick_tests;
       "study_sweep":              study_sweep();
       "policies":                 policies();
       "lossless_zero_drop":       lossless_zero_drop();
+      "lossless_headroom_short":  lossless_headroom_short();
+      "lossless_lane_wait":       lossless_lane_wait();
       "multicast_sweep":          multicast_sweep();
       "grant_continuity":         grant_continuity();
       "grant_continuity_unicast": grant_continuity_unicast();
@@ -421,13 +423,20 @@ class ick_tests;
   // ===========================================================================
   // Lossless priorities without drops
   // ===========================================================================
-  // One 84-byte frame per 13.44 cycles, in integers to keep the ceiling exact
+  // Frames one port starts in d plus 8 cycles, a cell each, and one longest
+  // packet. Integers keep the ceiling exact.
   function int headroom_cells(int d);
-    return ((d + 8) * 100 + 1343) / 1344 + MAX_LEN;
+    int frame_work = 8 * (MIN_FRAME_BYTES + WIRE_EXTRA_BYTES) * CORE_MHZ;
+    return ((d + 8) * LINE_MBPS + frame_work - 1) / frame_work + MAX_LEN;
   endfunction
 
-  task lossless_setup(int groups, int desc_margin, bit commit = 1);
-    int limit_cells = headroom_cells(PAUSE_D);
+  // Copies per group in the pause response, NUM_PORTS per packet
+  function int response_copies(int d);
+    return (headroom_cells(d) - MAX_LEN + 1) * NP;
+  endfunction
+
+  task lossless_setup(int groups, int desc_margin, bit commit = 1, int limit_cells = -1);
+    if (limit_cells < 0) limit_cells = headroom_cells(PAUSE_D);
     apb.write(R_LOSSLESS, 8'h08);
     apb.write(R_GROUP_LIMIT + 16 * 3, 150);
     apb.write(R_HEADROOM_LIMIT + 16 * 3, limit_cells);
@@ -455,59 +464,170 @@ class ick_tests;
     return t;
   endfunction
 
+  // Back-to-back frames at 25GbE. Minimum frames whose last one before the
+  // pause reaction is a longest packet, or longest packets only.
+  function ick_traffic line_rate_source(bit [15:0] src, bit [15:0] dst, bit longest);
+    ick_traffic t = lossless_source(src, dst, longest ? MAX_LEN : 1);
+    t.len_min      = longest ? MAX_LEN : 1;
+    t.line_rate    = 1;
+    t.last_longest = !longest;
+    t.env          = env;
+    return t;
+  endfunction
+
+  // Lossless ports 0 and 1 at priority 3 into ports 0 to 3
+  function longint lossless_cause_drops(int cause);
+    longint total = 0;
+    for (int p = 0; p < 4; p++) total += drops(p * NC + 3, cause);
+    return total;
+  endfunction
+
+  task read_lossless_drops();
+    for (int p = 0; p < 4; p++) begin
+      apb.read_check(R_DROP_COUNT + 32 * (p * NC + 3) + 4 * C_HEADROOM);
+      apb.read_check(R_DROP_COUNT + 32 * (p * NC + 3) + 4 * C_DESC);
+    end
+  endtask
+
+  // Credits held, so nothing leaves and every cell sent after pause rises
+  // lands in the headroom. Returns the highest GH of the two groups.
+  task held_episode(string label, ick_traffic sender, output int peak, input bit [15:0] hold = 16'hFFFF);
+    int groups [2] = '{0 * NC + 3, 1 * NC + 3};
+    int n = 0;
+    peak = 0;
+    env.credit_hold = hold;
+    env.traffic = sender;
+    while (!(env.vif.pause[groups[0]] && env.vif.pause[groups[1]])) begin
+      env.cycles(1);
+      if (++n > 40000) begin
+        check(0, $sformatf("%s: pause did not rise on both groups", label));
+        break;
+      end
+    end
+    repeat (PAUSE_D + 200) begin
+      env.cycles(1);
+      foreach (groups[i]) if (model.visible.gh[groups[i]] > peak) peak = model.visible.gh[groups[i]];
+    end
+    $display("[lossless] %s: pause after %0d cycles, headroom peak %0d cells of %0d per group, lossless drops %0d",
+             label, n, peak, model.active.headroom_limit[3], model.lossless_drops);
+  endtask
+
   task lossless_zero_drop();
     int limit_cells = headroom_cells(PAUSE_D);
     int groups = 2;
-    longint pause_cycles = 0;
+    string names [2] = '{"minimum frames", "longest packets"};
+    int frame_work = 8 * (MIN_FRAME_BYTES + WIRE_EXTRA_BYTES) * CORE_MHZ;
+    int pause_rise = 5;
+    int expected_peak [2];
+
+    // m_pause rises 5 cycles after the packet that crosses XOFF is accepted
+    // (decided in t + 3, counted from t + 4). The port starts frames for D more
+    // cycles, the last one longest. A longest packet outlasts D, so only the
+    // crossing one is in the headroom.
+    expected_peak[0] = (PAUSE_D + pause_rise) * LINE_MBPS / frame_work - 1 + MAX_LEN;
+    expected_peak[1] = MAX_LEN;
     $display("[lossless] headroom limit %0d cells for a %0d-cycle pause response", limit_cells, PAUSE_D);
-    check(headroom_cells(1000) == 111, $sformatf("headroom limit for D = 1000 is %0d, not 111", headroom_cells(1000)));
-    env.start();
+    check(headroom_cells(1000) == 130, $sformatf("headroom limit for D = 1000 is %0d, not 130", headroom_cells(1000)));
+    start_held();
     lossless_setup(groups, groups * (headroom_cells(PAUSE_D) - MAX_LEN + 1));
 
-    // lossless alone into four slow ports
-    env.traffic = lossless_source(16'h0003, 16'h000F, 4);
-    foreach (env.mac_period[p]) env.mac_period[p] = 40;
-    repeat (5) begin
-      env.cycles(1000);
-      if (env.vif.pause[0 * NC + 3] || env.vif.pause[1 * NC + 3]) pause_cycles++;
+    for (int longest = 0; longest < 2; longest++) begin
+      int peak;
+
+      // worst-case senders with nothing draining
+      held_episode(names[longest], line_rate_source(16'h0003, 16'h000F, longest), peak);
+      check(peak == expected_peak[longest],
+            $sformatf("%s reached %0d headroom cells, expected %0d", names[longest], peak, expected_peak[longest]));
+
+      // lossless alone into four slow ports
+      env.credit_hold = 0;
+      foreach (env.mac_period[p]) env.mac_period[p] = 40;
+      env.cycles(5000);
+
+      // beside a lossy complete-sharing flood
+      apb.write(R_SHARED_WM, 0);
+      apb.write(R_HEADROOM_WM, 0);
+      apb.write(R_DESC_WM, 0);
+      begin
+        ick_traffic flood = new();
+        flood.mode       = T_SATURATE;
+        flood.src_mask   = 16'hFF00;
+        flood.class_mask = 8'h01;
+        flood.len_min    = 1;
+        flood.len_max    = 6;
+        env.extra.push_back(flood);
+        env.cycles(6000);
+        env.extra.delete();
+      end
+      env.drain();
+      $display("[lossless] %s after the shared flood: lossless drops %0d, shared watermark %0d, headroom watermark %0d",
+               names[longest], model.lossless_drops, model.mark_sh, model.mark_hr);
+      check(model.mark_sh > env.sizes.num_cells - groups * limit_cells - 2 * groups * limit_cells - MAX_LEN,
+            "the lossy flood did not fill the shared pool");
+
+      // beside a lossy multicast flood that takes descriptors
+      apb.write(R_HEADROOM_WM, 0);
+      env.traffic = line_rate_source(16'h0003, 16'h000F, longest);
+      foreach (env.mac_period[p]) env.mac_period[p] = 40;
+      begin
+        ick_traffic flood = new();
+        flood.mode       = T_SATURATE;
+        flood.src_mask   = 16'hFF00;
+        flood.class_mask = 8'h01;
+        flood.mcast_prob = 1.0;
+        flood.mcast_min  = 16;
+        flood.mcast_max  = 16;
+        env.extra.push_back(flood);
+        env.cycles(6000);
+        env.extra.delete();
+      end
+      env.drain();
+      $display("[lossless] %s after the multicast flood: lossless drops %0d, descriptor watermark %0d of %0d, headroom watermark %0d",
+               names[longest], model.lossless_drops, model.mark_desc, env.sizes.usable_descs, model.mark_hr);
     end
 
-    // beside a lossy complete-sharing flood
-    begin
-      ick_traffic flood = new();
-      flood.mode       = T_SATURATE;
-      flood.src_mask   = 16'hFF00;
-      flood.class_mask = 8'h01;
-      flood.len_min    = 1;
-      flood.len_max    = 6;
-      env.extra.push_back(flood);
-      env.cycles(6000);
-      env.extra.delete();
-    end
-    env.drain();
-    $display("[lossless] after the shared flood: lossless drops %0d, shared watermark %0d", model.lossless_drops, model.mark_sh);
-    check(model.mark_sh > env.sizes.num_cells - groups * limit_cells - 2 * groups * limit_cells - MAX_LEN,
-          "the lossy flood did not fill the shared pool");
-
-    // beside a lossy multicast flood that takes descriptors
-    env.traffic = lossless_source(16'h0003, 16'h000F, 4);
-    foreach (env.mac_period[p]) env.mac_period[p] = 40;
-    begin
-      ick_traffic flood = new();
-      flood.mode       = T_SATURATE;
-      flood.src_mask   = 16'hFF00;
-      flood.class_mask = 8'h01;
-      flood.mcast_prob = 1.0;
-      flood.mcast_min  = 16;
-      flood.mcast_max  = 16;
-      env.extra.push_back(flood);
-      env.cycles(6000);
-      env.extra.delete();
-    end
-    $display("[lossless] after the multicast flood: lossless drops %0d, descriptor watermark %0d of %0d",
-             model.lossless_drops, model.mark_desc, env.sizes.usable_descs);
+    read_lossless_drops();
     check(model.lossless_drops == 0, $sformatf("%0d lossless packets dropped", model.lossless_drops));
-    check(model.drop_count[3][C_DESC] + model.drop_count[11][C_DESC] == 0, "lossless descriptor drops");
+    check(lossless_cause_drops(C_HEADROOM) + lossless_cause_drops(C_DESC) == 0, "lossless headroom or descriptor drops");
+    finish();
+  endtask
+
+  // The same worst-case sender against the limit sized for 13.44 cycles per
+  // frame (a 500 MHz clock) must lose packets, or the test above proves nothing.
+  task lossless_headroom_short();
+    int short_cells = 111;
+    int peak;
+    longint headroom_drops;
+    start_held();
+    lossless_setup(2, 2 * (headroom_cells(PAUSE_D) - MAX_LEN + 1), 1, short_cells);
+    held_episode("short headroom", line_rate_source(16'h0003, 16'h000F, 0), peak);
+    read_lossless_drops();
+    headroom_drops = lossless_cause_drops(C_HEADROOM);
+    $display("[lossless] headroom of %0d cells: %0d lossless packets dropped, %0d HEADROOM drops at the lossless queues",
+             short_cells, model.lossless_drops, headroom_drops);
+    check(model.lossless_drops > 0 && headroom_drops > 0, "no lossless drop with the short headroom");
+    finish();
+  endtask
+
+  // Lossy 12-copy packets ahead of the lossless descriptors at both lanes hold
+  // them back, and their wait adds to the pause response.
+  task lossless_lane_wait();
+    int peak;
+    ick_traffic flood = new();
+    start_held();
+    lossless_setup(2, 2 * (headroom_cells(PAUSE_D) - MAX_LEN + 1));
+    flood.mode       = T_SATURATE;
+    flood.src_mask   = 16'hFF00;
+    flood.dst_mask   = 16'hFFF0;
+    flood.class_mask = 8'h01;
+    flood.mcast_prob = 1.0;
+    flood.mcast_min  = 12;
+    flood.mcast_max  = 12;
+    env.extra.push_back(flood);
+    held_episode("lane wait", line_rate_source(16'h0003, 16'h000F, 0), peak, 16'h000F);
+    env.extra.delete();
+    read_lossless_drops();
+    check(model.lossless_drops == 0, $sformatf("%0d lossless packets dropped behind the multicast flood", model.lossless_drops));
     finish();
   endtask
 
@@ -762,6 +882,12 @@ class ick_tests;
   // ===========================================================================
   // Corner cases
   // ===========================================================================
+  // Prints a corner count and fails the test when the corner never occurred
+  function void corner_seen(string test, string event_name, longint count);
+    $display("[%s] %s: %0d", test, event_name, count);
+    check(count > 0, $sformatf("%s: none in this run", event_name));
+  endfunction
+
   // Fills the buffer to within `room` cells of full while credits are held
   task fill_buffer(int room, int port = 0, int cls = 7, int len = 4);
     int need;
@@ -789,9 +915,11 @@ class ick_tests;
     env.cycles(env.sizes.num_cells);
     env.credit_hold = 0;
     env.cycles(6000);
-    $display("[corner_free_realloc] %0d pointers granted in the first cycle after their release, shortest reuse %0d cycles",
+    $display("[corner_free_realloc] %0d pointers granted in the earliest cycle after their release, shortest reuse %0d cycles",
              model.fast_reuse, model.reuse_gap);
     check(model.reuse_gap > 0 && model.reuse_gap <= 8, "no pointer was reused soon after its release");
+    corner_seen("corner_free_realloc", "multicast cells granted again in the earliest cycle after their release",
+                model.mcast_regrant_first);
     finish();
   endtask
 
@@ -810,6 +938,8 @@ class ick_tests;
     $display("[corner_last_pointer] grants on lane 0 %0d, lane 1 %0d, shortest reuse %0d cycles after release",
              g0, g1, model.reuse_gap);
     check(model.reuse_gap > 0 && model.reuse_gap <= 8, "no pointer was reused soon after its release");
+    corner_seen("corner_last_pointer", "cycles with a cell due on both lanes and one free pointer",
+                model.last_pointer_waits);
     finish();
   endtask
 
@@ -832,6 +962,11 @@ class ick_tests;
     shared_size(100);
     env.commit();
     boundary("lowered pool", 2, 10, 1, 0, C_QUEUE, 10);
+    check(model.visible.q[1] == 100 && model.visible.q[2] == 60,
+          $sformatf("queues 1 and 2 hold %0d and %0d cells, expected 100 and 60",
+                    model.visible.q[1], model.visible.q[2]));
+    corner_seen("corner_lower_threshold", "queues left above a lowered limit by a commit", model.lowered_above);
+    corner_seen("corner_lower_threshold", "arrivals dropped at a queue above its lowered limit", model.lowered_drops);
     finish();
   endtask
 
@@ -848,12 +983,23 @@ class ick_tests;
     env.commit();
     env.traffic.mode       = T_SATURATE;
     env.traffic.src_mask   = 16'h0001;
-    env.traffic.dst_mask   = 16'h0001;
+    env.traffic.dst_mask   = 16'hFFFF;
     env.traffic.class_mask = 8'h04;
     foreach (env.mac_period[p]) env.mac_period[p] = 2;
     env.cycles(5000);
+
+    // One packet a cycle at most, and a pause response longer than a crossing,
+    // so decisions of the group still land as its count falls through XON
+    env.pause_delay          = 1000;
+    env.traffic.mode         = T_BERNOULLI;
+    env.traffic.frame_cycles = 1.0;
+    env.traffic.cell_cycles  = 1.0;
+    env.traffic.load         = 0.9;
+    env.cycles(5000);
     $display("[corner_xon_dequeue] %0d XON crossings", model.xon_events);
     check(model.xon_events > 10, "too few XON crossings");
+    corner_seen("corner_xon_dequeue", "XON crossings in the cycle a release of the group lands", model.xon_on_release);
+    corner_seen("corner_xon_dequeue", "the same with a decision of the group landing too", model.xon_on_release_charge);
     finish();
   endtask
 
@@ -864,6 +1010,8 @@ class ick_tests;
     for (int q = 0; q < NQ; q++) check(model.visible.q[q] > 0, $sformatf("queue %0d empty prior the reset", q));
     env.core_reset();
     env.wait_init();
+    $display("[corner_reset_nonempty] queues holding cells at the reset: %0d", model.queues_held_at_reset);
+    corner_seen("corner_reset_nonempty", "resets with every queue holding cells", model.resets_all_queues_held);
     apb.read_check(R_FREE_CELLS);
     apb.read_check(R_BUFFER_USED);
     apb.read_check(R_DESC_USED);
@@ -1219,7 +1367,11 @@ class ick_tests;
     env.traffic.len_max    = 5;
     env.traffic.mcast_prob = 0.7;
     env.cycles(3000);
-    finish();
+    env.drain();
+    corner_seen("review_reset_multicast", "multicast cells with some copies gone at the reset", model.stale_at_reset);
+    corner_seen("review_reset_multicast", "those pointers granted again to multicast packets", model.stale_regrants);
+    corner_seen("review_reset_multicast", "those pointers released again on their last copy", model.stale_releases);
+    finish(0);
   endtask
 
   task review_bank_backpressure();
@@ -1263,10 +1415,13 @@ class ick_tests;
       env.cycles(2000);
     end
     env.grant_ready_prob = '{1.0, 1.0};
+    corner_seen("review_bank_backpressure", "cycles with one lane held and every other free pointer in its bank",
+                model.bank_turn_waits);
     finish();
   endtask
 
   task review_credit_burst();
+    longint pairs;
     start_held();
     env.traffic.mode      = T_SATURATE;
     env.traffic.lane_mode = 1;
@@ -1277,9 +1432,11 @@ class ick_tests;
     env.credit_hold = 0;
     while (!env.vif.deq_valid) env.cycles(1);
     env.cycles(40);
+    pairs = model.single_cell_pairs;
     env.measure(1);
     env.cycles(600);
     env.measure(0);
+    corner_seen("review_credit_burst", "cycles with two one-cell copies dequeued", model.single_cell_pairs - pairs);
     $display("[review_credit_burst] dequeue busy %0.2f%% %0.2f%% over %0d cycles",
              env.percent(env.deq_busy[0]), env.percent(env.deq_busy[1]), env.window_cycles);
     check(env.deq_busy[0] == env.window_cycles && env.deq_busy[1] == env.window_cycles,
@@ -1326,12 +1483,15 @@ class ick_tests;
     env.traffic.same_queue_prob = 0.5;
     foreach (env.mac_period[p]) env.mac_period[p] = 5;
     env.cycles(5000);
+    corner_seen("review_collisions", "lane 1 at a queue where lane 0 of its cycle was dropped and admitted elsewhere",
+                model.lane0_partial_cross);
     finish();
   endtask
 
   task review_lane_skew();
     start_held();
-    env.traffic.mode      = T_SATURATE;
+    env.traffic.mode      = T_BERNOULLI;
+    env.traffic.load      = 1.0;
     env.traffic.lane_mode = 1;
     while (model.counts.buf_used < env.sizes.num_cells * 3 / 4) env.cycles(100);
     env.traffic.mode = T_OFF;
@@ -1343,6 +1503,21 @@ class ick_tests;
                model.counts.buf_used, env.sizes.num_cells, desc_drops);
       check(desc_drops == 0, "descriptor drops with lane-skewed traffic");
     end
+    corner_seen("review_lane_skew", "admissions leaving one lane more descriptors than one pool holds", model.lane_over_pool);
+
+    // Lossy multicast up to the descriptor reserve, then lossless copies
+    env.drain();
+    env.credit_hold = 16'hFFFF;
+    apb.write(R_LOSSLESS, 8'h02);
+    apb.write(R_DESC_RESERVE, 64);
+    env.commit();
+    repeat (env.sizes.usable_descs / NP + 64) env.send(pkt(1, 16'hFFFF, 0, 0, 0), 0);
+    idle_wait();
+    repeat (2) env.send(pkt(1, 16'hFFFF, 1, 1, 1), 1);
+    idle_wait();
+    check(drops(0, C_DESC) > 0, "the lossy flood never reached the reserve");
+    check(model.lossless_drops == 0, "lossless packets dropped");
+    corner_seen("review_lane_skew", "lossless packets admitted on the reserve", model.desc_reserve_saves);
     finish();
   endtask
 
@@ -1356,6 +1531,7 @@ class ick_tests;
     check(model.history.size() == 3 && model.history[0].accept_cycle == model.history[1].accept_cycle &&
           model.history[2].accept_cycle == model.history[1].accept_cycle + 1, "accept pattern not as intended");
     foreach (model.history[i]) check(model.history[i].admit == 16'h0010, "a packet was dropped");
+    corner_seen("review_order_36", "packets completed after two newer packets of their queue", model.order_overtaken);
     finish();
   endtask
 
@@ -1369,6 +1545,23 @@ class ick_tests;
     idle_wait();
     check(model.history.size() == 1 && model.history[0].admit == 16'hFFFF, "the multicast packet was not admitted everywhere");
     model.record = 0;
+
+    // One credit per port sends the first cell of every copy and holds the
+    // second, so the freed first cell is granted again while every copy
+    // still has its second cell to send.
+    foreach (env.extra_credit[p]) env.extra_credit[p] = 1;
+    begin
+      int n = 0;
+      while (model.visible.free_cells != 1 && n < 1000) begin
+        env.cycles(1);
+        n++;
+      end
+    end
+    check(model.visible.free_cells == 1, "the first cell of the multicast packet was not freed");
+    send_wait(pkt(1, 16'h0001, 1, 4));
+    idle_wait();
+    corner_seen("review_buffer_full_mcast", "multicast cells granted again before every copy sent the next cell",
+                model.mcast_regrant_early);
     env.credit_hold = 0;
     env.traffic.mode       = T_SATURATE;
     env.traffic.class_mask = 8'h01;
@@ -1393,20 +1586,32 @@ class ick_tests;
 
     // accepted: pool, headroom and minimums fit
     for (int q = 0; q < 8; q++) policy(q * NC, P_MINALLOC, 2, 10, 500);
-    lossless_setup(2, 2 * 76, 0);
+    lossless_setup(2, 2 * (headroom_cells(PAUSE_D) - MAX_LEN + 1), 0);
     apb.write(R_HEADROOM_SIZE, 300);
     shared_size(env.sizes.num_cells - 300 - 80);
     env.commit();
     apb.read_check(R_ERROR);
     check(!model.commit_refused, "a configuration that fits was refused");
 
+    // The flood keeps the pool full while a light load keeps the class 0
+    // queues of ports 4 to 7 under their minimums, so these admit without
+    // shared room.
     begin
       ick_traffic flood = new();
+      ick_traffic light = new();
       flood.mode       = T_SATURATE;
       flood.src_mask   = 16'hFF00;
+      flood.dst_mask   = 16'hFF00;
       flood.class_mask = 8'h01;
       flood.len_max    = 4;
       env.extra.push_back(flood);
+      light.mode       = T_BERNOULLI;
+      light.load       = 0.05;
+      light.src_mask   = 16'h00F0;
+      light.dst_mask   = 16'h00F0;
+      light.class_mask = 8'h01;
+      light.len_max    = 4;
+      env.extra.push_back(light);
     end
     env.traffic = lossless_source(16'h0003, 16'h000F, 8);
     env.traffic.mode = T_ONOFF;
@@ -1415,12 +1620,13 @@ class ick_tests;
     env.cycles(8000);
     $display("[review_commit_headroom] lossless drops %0d, headroom watermark %0d", model.lossless_drops, model.mark_hr);
     check(model.lossless_drops == 0, "lossless packets dropped");
+    corner_seen("review_commit_headroom", "lossy admissions on a queue minimum without shared room", model.min_admit_no_room);
+    corner_seen("review_commit_headroom", "lossless packets charged to headroom", model.headroom_charges);
     finish();
   endtask
 
   task review_desc_pause();
-    int per_group = headroom_cells(PAUSE_D) - MAX_LEN + 1;
-    int margin    = NP * per_group * NP;
+    int margin = NP * response_copies(PAUSE_D);
     longint pause_seen = 0;
     $display("[review_desc_pause] descriptor margin %0d of %0d usable", margin, env.sizes.usable_descs);
     start_held();
@@ -1430,7 +1636,7 @@ class ick_tests;
     env.commit();
     env.traffic.mode        = T_BERNOULLI;
     env.traffic.load        = 1.0;
-    env.traffic.cell_cycles = 13.44;
+    env.traffic.line_rate   = 1;
     env.traffic.class_mask  = 8'h20;
     env.traffic.mcast_prob  = 1.0;
     env.traffic.mcast_min   = 16;
@@ -1446,6 +1652,7 @@ class ick_tests;
              pause_seen, model.counts.desc, model.lossless_drops);
     check(pause_seen > 0, "pause never rose");
     check(model.lossless_drops == 0, "lossless packets dropped");
+    corner_seen("review_desc_pause", "lossless groups paused on the descriptor margin alone", model.desc_only_xoff);
     finish();
   endtask
 
