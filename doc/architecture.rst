@@ -271,3 +271,41 @@ Every hand-off between units is of one of two kinds, listed below.
    Egress to multicast           Fixed latency, always taken
    Release stream                Fixed latency, always taken
    ============================  ====================================================
+
+7. Resets
+=========
+
+Both resets are registered on entry. The core reset is registered once for
+each unit, and each unit is reset from its own copy, which is placed beside
+it. Every reset path inside the block is therefore an ordinary timed path,
+and layout buffers each unit's tree on its own. The copies carry a keep
+attribute so that synthesis does not join them. They are listed below.
+
+.. table:: Core reset copies
+
+   ==========================  ==================  ===========================================
+   Copy                        Unit reset          Ports masked by the copy
+   ==========================  ==================  ===========================================
+   admission_rst_n_reg         ick_admission       ``s_enq_ready``, ``m_dec_valid``
+   lossless_rst_n_reg          ick_lossless        ``m_pause``
+   free_cells_rst_n_reg        ick_free_cells      ``m_grant_valid``
+   multicast_rst_n_reg         ick_multicast
+   queue_manager_rst_n_reg     ick_queue_manager
+   egress_rst_n_reg            ick_egress          ``m_deq_valid``
+   registers_rst_n_reg         ick_registers
+   ==========================  ==================  ===========================================
+
+The units enter and leave reset one cycle after the port. The control
+outputs are masked by the copy of the unit that drives them, so they fall at
+the first edge at which ``rst_n`` is low. A credit returned in the first
+cycle after ``rst_n`` rises finds the egress still in reset. It is held at the
+top level and passed on in the next cycle in which its port has no credit
+pulse, so no credit is lost, and at all other times ``s_credit`` reaches the
+egress as it arrives.
+
+The APB reset is registered on entry in the APB clock domain, and the APB
+slave and its synchronizers are reset from that copy. At the first edge at
+which ``presetn`` is low the slave neither starts nor completes a transfer.
+PREADY and PSLVERR therefore fall at that edge, and no request raised then
+reaches the core. The request synchronizers in the core domain carry no
+reset, so the core can answer every request while it is in reset.

@@ -84,6 +84,10 @@ clocks are asynchronous, and the APB clock must be no faster than the core
 clock. Both resets are active low and synchronous to their
 own clock, and each must be held for at least 4 cycles of its clock.
 
+Each reset is registered on entry, and the logic behind it is reset from
+registered copies one cycle after the port. Sections 3.2 and 3.3 give the
+behaviour at the ports, which counts from the port itself.
+
 3.2 Core reset
 --------------
 
@@ -93,10 +97,14 @@ the initialization that follows it has ended:
 * ``s_enq_ready`` is low on both lanes, so no descriptor is accepted;
 * ``m_dec_valid``, ``m_grant_valid`` and ``m_deq_valid`` are low;
 * ``s_credit`` is ignored while ``rst_n`` is low, and counted from the first
-  cycle after it rises, because the egress keeps no state in RAM;
+  cycle after it rises, because the egress keeps no state in RAM. A pulse in
+  that first cycle reaches the credit counter in the next cycle in which the
+  port has no pulse;
 * ``m_pause`` is all zero;
-* every APB access completes with PSLVERR, a read returning zero, and a write
-  changing nothing.
+* from the second rising edge of ``clk`` at which ``rst_n`` is low, every APB
+  access completes with PSLVERR, a read returning zero, and a write changing
+  nothing. An access that the core answers at the first such edge completes
+  normally.
 
 A core reset empties every queue, returns every cell and descriptor to the
 free lists, clears every counter, credit, watermark, drop counter and error
@@ -107,21 +115,24 @@ after the reset.
 
 After ``rst_n`` rises, the initialization sweep writes the free-pointer
 banks, the descriptor free lists, the reference counts and the drop-counter
-memory. It ends at most ``NUM_CELLS / 2 + 64`` core cycles after ``rst_n``
-rises (16,448 at product size, 2,112 at layout size). ``STATUS.INIT_DONE``
-and ``s_enq_ready`` rise when it ends.
+memory. It starts one cycle after ``rst_n`` rises, when the registered
+copies release the units, and ends at most ``NUM_CELLS / 2 + 64`` core cycles
+after ``rst_n`` rises (16,448 at product size, 2,112 at layout size).
+``STATUS.INIT_DONE`` and ``s_enq_ready`` rise when it ends.
 
 3.3 APB reset
 -------------
 
 A reset of the APB domain alone leaves the core domain untouched: the
-configuration, the counters and the traffic go on. While ``presetn`` is low
+configuration, the counters and the traffic go on. From the first rising edge
+of ``pclk`` at which ``presetn`` is low, and for one cycle after it rises,
 ``s_apb_pready`` is low and ``s_apb_pslverr`` is low. A transfer in flight
-when ``presetn`` falls is abandoned at the APB side. A write that had already
-been passed to the core domain is performed there entirely, otherwise it is
-not performed at all. The handshake between the domains returns to idle
-without a further request reaching the core. The first access after
-``presetn`` rises is served normally.
+when ``presetn`` falls is abandoned at the APB side, and no transfer starts
+at that edge. A write that had already been passed to the core domain is
+performed there entirely, otherwise it is not performed at all. The
+handshake between the domains returns to idle without a further request
+reaching the core. The first access after ``presetn`` rises is served
+normally.
 
 A core reset alone during an APB transfer completes that transfer with
 PSLVERR. The APB side sees no phantom transfer after either reset.
@@ -437,18 +448,24 @@ while the cell counts are still low.
 -------------------
 
 The headroom limit of a lossless priority covers the cells that one ingress
-port can still deliver after its pause state is set: those sent during the
-pause response delay ``D`` cycles and the internal delay from decision to
-``m_pause`` (8 cycles), plus one packet of the longest length. A 25GbE port
-at 400 MHz delivers at most one minimum frame of 84 bytes on the wire per
-13.44 core cycles, and each frame takes at least one cell, so
+port can still deliver after its pause state is set. These are the frames it
+starts during the pause response delay of ``D`` cycles and the internal delay
+from decision to ``m_pause`` (8 cycles), plus one packet of the longest
+length. A minimum frame of 64 bytes occupies 84 bytes on the wire with its
+preamble and inter-frame gap, which at 25 Gb/s takes 26.88 ns, or 10.752
+cycles of the 400 MHz core clock. Each frame takes at least one cell, so
 
-``HEADROOM_LIMIT = ceil((D + 8) / 13.44) + MAX_PKT_CELLS``
+``HEADROOM_LIMIT = ceil((D + 8) / 10.752) + MAX_PKT_CELLS``
 
-which is 75 + 36 = 111 cells for ``D = 1000``. ``HEADROOM_SIZE`` must be at
+which is 94 + 36 = 130 cells for ``D = 1000``. ``HEADROOM_SIZE`` must be at
 least the sum of ``HEADROOM_LIMIT`` over every lossless group that can be
-paused at once, and ``DESC_XOFF_MARGIN`` at least the copies that all those
-groups can still deliver, ``NUM_PORTS`` per packet.
+paused at once. ``DESC_XOFF_MARGIN`` must be at least the copies that all
+those groups can still deliver, which is ``(ceil((D + 8) / 10.752) + 1) x
+NUM_PORTS`` per group (1,520 for ``D = 1000``).
+
+The sizing assumes that a lossless descriptor is accepted as it arrives. A
+descriptor that waits at an enqueue lane while ``s_enq_ready`` is low adds
+its wait to ``D``.
 
 9. Registers
 ============
@@ -610,6 +627,19 @@ round robin with a signed deficit ``DEF[q]`` per queue, zero after reset:
 The deficit therefore never falls below ``1 - MAX_PKT_CELLS``. A queue that is
 not ready keeps its deficit.
 
+Admission and scheduling are coupled only through the queue counters, as in
+the integration framework of *Dynamic Buffer Management Policy for Shared
+Memory Packet Switches by Employing Per-Queue Thresholds*, section 5.5. A
+dynamic threshold bounds the occupancy of its queue from the free shared pool
+alone, whatever the queue's level or quantum. When ``S`` dynamic-threshold
+queues with alphas ``alpha_i`` hold every cell of the shared pool and each
+receives more than it sends, queue ``i`` settles at ``alpha_i x M / (1 + sum
+of alpha_j)``. The quanta set how fast each queue of a level drains, and a
+queue held at its threshold admits as many cells as it sends, so of two such
+queues with one alpha the one with the larger quantum admits more at the same
+occupancy. A queue that filled above its later threshold while its port was
+stalled keeps those cells and admits nothing until it has drained below it.
+
 10.3 Dequeue arbiter
 --------------------
 
@@ -636,8 +666,9 @@ listed below.
    Both lanes charge one ingress group or pool             As above, on every counter
    A decision and a dequeue of one queue                   The decision sees dequeues up to its accept cycle only
    Two copies of one cell dequeued together                Both count, the cell is released once
-   A release and a grant of the same pointer               The pointer is granted no earlier than the cycle after
-                                                           its release
+   A release and a grant of the same pointer               The pointer is counted free from the cycle after its
+                                                           release and granted from the cycle after that at the
+                                                           earliest (``d + 4`` for a last copy dequeued in ``d``)
    Both lanes wait for the last free pointer               The lanes take turns
    A dequeue and an XON crossing on one group              Pause follows the counters after both
    A commit and an enqueue handshake                       Section 9.3

@@ -45,6 +45,17 @@ module ick_apb_slave #(
   localparam SETTLE_W = 3;
 
   // ---------------------------------------------------------------------------
+  // APB reset
+  // ---------------------------------------------------------------------------
+  // presetn is registered on entry and the domain is reset from the copy, one
+  // cycle late. No transfer starts or completes at the first edge at which
+  // presetn is low, so the outputs still fall at that edge and no request
+  // raised then reaches the core after the reset.
+  reg presetn_reg;
+
+  always @(posedge pclk) presetn_reg <= presetn;
+
+  // ---------------------------------------------------------------------------
   // Core handshake synchronizers
   // ---------------------------------------------------------------------------
   wire        ack_sync;
@@ -57,7 +68,7 @@ module ick_apb_slave #(
       .STAGES(2)
   ) u_sync_ack (
       .clk  (pclk),
-      .rst_n(presetn),
+      .rst_n(presetn_reg),
       .d    ({core_active, core_ack}),
       .q    ({active_sync, ack_sync})
   );
@@ -69,7 +80,7 @@ module ick_apb_slave #(
       .STAGES(2)
   ) u_sync_response (
       .clk  (pclk),
-      .rst_n(presetn),
+      .rst_n(presetn_reg),
       .d    ({core_error, core_rdata}),
       .q    ({error_sync, rdata_sync})
   );
@@ -90,7 +101,7 @@ module ick_apb_slave #(
   reg                        pslverr_reg;
 
   wire                       settled = (settle_reg == {SETTLE_W{1'b0}});
-  wire                       start = s_apb_psel && settled && !active_sync;
+  wire                       start = s_apb_psel && presetn && settled && !active_sync;
 
   always @(*) begin
     state_next = state_reg;
@@ -104,7 +115,7 @@ module ick_apb_slave #(
   end
 
   always @(posedge pclk) begin
-    if (!presetn) begin
+    if (!presetn_reg) begin
       state_reg  <= ST_IDLE;
       settle_reg <= SETTLE_CYCLES[SETTLE_W-1:0];
       req_reg    <= 1'b0;
@@ -120,7 +131,7 @@ module ick_apb_slave #(
   // Request payload, held while req is high
   // ---------------------------------------------------------------------------
   always @(posedge pclk) begin
-    if (!presetn) begin
+    if (!presetn_reg) begin
       addr_reg  <= {`ICK_APB_ADDR_W{1'b0}};
       wdata_reg <= 32'd0;
       strb_reg  <= 4'd0;
@@ -137,11 +148,11 @@ module ick_apb_slave #(
   // Completion
   // ---------------------------------------------------------------------------
   always @(posedge pclk) begin
-    if (!presetn) begin
+    if (!presetn_reg) begin
       prdata_reg  <= 32'd0;
       pready_reg  <= 1'b0;
       pslverr_reg <= 1'b0;
-    end else if (state_reg == ST_CAPTURE) begin
+    end else if (state_reg == ST_CAPTURE && presetn) begin
       prdata_reg  <= (write_reg || error_sync) ? 32'd0 : rdata_sync;
       pready_reg  <= 1'b1;
       pslverr_reg <= error_sync;

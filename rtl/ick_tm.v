@@ -63,6 +63,55 @@ module ick_tm #(
   localparam L = `ICK_LANES;
 
   // ---------------------------------------------------------------------------
+  // Core reset distribution
+  // ---------------------------------------------------------------------------
+  // One registered copy of rst_n per unit. The keep attribute stops synthesis
+  // from joining the copies, which layout places beside their units.
+  (* keep *) reg admission_rst_n_reg;
+  (* keep *) reg lossless_rst_n_reg;
+  (* keep *) reg free_cells_rst_n_reg;
+  (* keep *) reg multicast_rst_n_reg;
+  (* keep *) reg queue_manager_rst_n_reg;
+  (* keep *) reg egress_rst_n_reg;
+  (* keep *) reg registers_rst_n_reg;
+
+  always @(posedge clk) begin
+    admission_rst_n_reg     <= rst_n;
+    lossless_rst_n_reg      <= rst_n;
+    free_cells_rst_n_reg    <= rst_n;
+    multicast_rst_n_reg     <= rst_n;
+    queue_manager_rst_n_reg <= rst_n;
+    egress_rst_n_reg        <= rst_n;
+    registers_rst_n_reg     <= rst_n;
+  end
+
+  // The units enter reset a cycle after rst_n falls, so the copies mask their
+  // control outputs from the first edge.
+  wire [L-1:0]          enq_ready;
+  wire [L-1:0]          dec_valid;
+  wire [L-1:0]          grant_valid;
+  wire [L-1:0]          deq_valid;
+  wire [NUM_GROUPS-1:0] pause;
+
+  assign s_enq_ready   = enq_ready & {L{admission_rst_n_reg}};
+  assign m_dec_valid   = dec_valid & {L{admission_rst_n_reg}};
+  assign m_grant_valid = grant_valid & {L{free_cells_rst_n_reg}};
+  assign m_deq_valid   = deq_valid & {L{egress_rst_n_reg}};
+  assign m_pause       = pause & {NUM_GROUPS{lossless_rst_n_reg}};
+
+  // A credit in the first cycle after rst_n rises finds the egress still in
+  // reset. It is held and passed on in the next cycle in which its port has
+  // no credit pulse, so none is lost.
+  reg  [NUM_PORTS-1:0] credit_held_reg;
+  wire [NUM_PORTS-1:0] egress_credit = s_credit | credit_held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) credit_held_reg <= {NUM_PORTS{1'b0}};
+    else if (!egress_rst_n_reg) credit_held_reg <= s_credit;
+    else credit_held_reg <= credit_held_reg & s_credit;
+  end
+
+  // ---------------------------------------------------------------------------
   // Initialization
   // ---------------------------------------------------------------------------
   wire free_init_done;
@@ -217,17 +266,17 @@ module ick_tm #(
       .DESC_PER_POOL(DESC_PER_POOL)
   ) u_admission (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (admission_rst_n_reg),
       .init_done       (init_done),
       .s_enq_valid     (s_enq_valid),
-      .s_enq_ready     (s_enq_ready),
+      .s_enq_ready     (enq_ready),
       .s_enq_tag       (s_enq_tag),
       .s_enq_length    (s_enq_length),
       .s_enq_dest      (s_enq_dest),
       .s_enq_class     (s_enq_class),
       .s_enq_src_port  (s_enq_src_port),
       .s_enq_src_prio  (s_enq_src_prio),
-      .m_dec_valid     (m_dec_valid),
+      .m_dec_valid     (dec_valid),
       .m_dec_tag       (m_dec_tag),
       .m_dec_admit     (m_dec_admit),
       .m_dec_cause     (m_dec_cause),
@@ -287,7 +336,7 @@ module ick_tm #(
       .DESC_PER_POOL(DESC_PER_POOL)
   ) u_lossless (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (lossless_rst_n_reg),
       .cfg_lossless          (cfg_lossless),
       .cfg_group_limit       (cfg_group_limit),
       .cfg_headroom_limit    (cfg_headroom_limit),
@@ -315,7 +364,7 @@ module ick_tm #(
       .rel_group             (rel_group),
       .pool_shared_free      (pool_shared_free),
       .pool_desc_free        (pool_desc_free),
-      .m_pause               (m_pause),
+      .m_pause               (pause),
       .obs_group_shared      (obs_group_shared),
       .obs_group_headroom    (obs_group_headroom),
       .obs_headroom_used     (obs_headroom_used)
@@ -332,7 +381,7 @@ module ick_tm #(
       .DESC_PER_POOL(DESC_PER_POOL)
   ) u_free_cells (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (free_cells_rst_n_reg),
       .init_done     (free_init_done),
       .rec_valid     (rec_valid),
       .rec_tag       (rec_tag),
@@ -344,7 +393,7 @@ module ick_tm #(
       .rec_group     (rec_group),
       .rec_copies    (rec_copies),
       .rec_credit    (rec_credit),
-      .m_grant_valid (m_grant_valid),
+      .m_grant_valid (grant_valid),
       .m_grant_ready (m_grant_ready),
       .m_grant_tag   (m_grant_tag),
       .m_grant_cell  (m_grant_cell),
@@ -380,7 +429,7 @@ module ick_tm #(
       .DESC_PER_POOL(DESC_PER_POOL)
   ) u_multicast (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (multicast_rst_n_reg),
       .init_done     (mcast_init_done),
       .cmp_valid     (cmp_valid),
       .cmp_ready     (cmp_ready),
@@ -402,7 +451,7 @@ module ick_tm #(
       .app_charge    (app_charge),
       .app_group     (app_group),
       .app_seq       (app_seq),
-      .deq_valid     (m_deq_valid),
+      .deq_valid     (deq_valid),
       .deq_port      (m_deq_port),
       .deq_class     (m_deq_class),
       .deq_cell      (m_deq_cell),
@@ -430,7 +479,7 @@ module ick_tm #(
       .DESC_PER_POOL(DESC_PER_POOL)
   ) u_queue_manager (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (queue_manager_rst_n_reg),
       .init_done     (queue_init_done),
       .app_valid     (app_valid),
       .app_ready     (app_ready),
@@ -469,8 +518,8 @@ module ick_tm #(
       .DESC_PER_POOL(DESC_PER_POOL)
   ) u_egress (
       .clk                (clk),
-      .rst_n              (rst_n),
-      .s_credit           (s_credit),
+      .rst_n              (egress_rst_n_reg),
+      .s_credit           (egress_credit),
       .cfg_level          (cfg_level),
       .cfg_quantum        (cfg_quantum),
       .cfg_credit_limit   (cfg_credit_limit),
@@ -485,7 +534,7 @@ module ick_tm #(
       .lnk_rd_en          (lnk_rd_en),
       .lnk_rd_addr        (lnk_rd_addr),
       .lnk_rd_data        (lnk_rd_data),
-      .m_deq_valid        (m_deq_valid),
+      .m_deq_valid        (deq_valid),
       .m_deq_port         (m_deq_port),
       .m_deq_class        (m_deq_class),
       .m_deq_cell         (m_deq_cell),
@@ -508,7 +557,7 @@ module ick_tm #(
       .DESC_PER_POOL(DESC_PER_POOL)
   ) u_registers (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (registers_rst_n_reg),
       .pclk                  (pclk),
       .presetn               (presetn),
       .s_apb_psel            (s_apb_psel),
@@ -554,7 +603,7 @@ module ick_tm #(
       .obs_group_shared      (obs_group_shared),
       .obs_group_headroom    (obs_group_headroom),
       .obs_free_cells        (obs_free_cells),
-      .pause_state           (m_pause),
+      .pause_state           (pause),
       .err_credit_overflow   (err_credit_overflow)
   );
 

@@ -40,10 +40,9 @@ set_output_delay -min 200  -clock pclk $apb_outputs
 # -----------------------------------------------------------------------------
 # Resets
 # -----------------------------------------------------------------------------
-# Both resets fan out to every register and stay unbuffered until the router
-# builds their trees, so they are left untimed here. Each reset is held for
-# at least four cycles of its clock.
-set_false_path -from [get_ports {rst_n presetn}]
+# rst_n and presetn are registered on entry, so they take the port delays
+# above and every reset path inside the block is timed. No reset exception is
+# needed, because synthesis already counts the buffer trees of the copies.
 
 # -----------------------------------------------------------------------------
 # Port loads

@@ -23,4 +23,5 @@ set_input_delay  -min 0   -clock clk [all_inputs]
 set_output_delay -max 500 -clock clk [all_outputs]
 set_output_delay -min 0   -clock clk [all_outputs]
 
-set_false_path -from [get_ports -quiet {rst_n presetn}]
+# rst_n comes from a register of the top level, so it is timed like the
+# other inputs.

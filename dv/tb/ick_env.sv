@@ -460,7 +460,7 @@ class ick_env;
 
   task wait_init();
     int n = 0;
-    while (!vif.init_done || !vif.rst_n) begin
+    while (vif.init_done !== 1'b1 || vif.rst_n !== 1'b1) begin
       @(posedge vif.clk);
       if (++n > sizes.num_cells + 1000) $fatal(1, "initialization did not end");
     end

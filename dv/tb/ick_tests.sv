@@ -1618,6 +1618,10 @@ class ick_tests;
     env.traffic.load = 0.6;
     foreach (env.mac_period[p]) env.mac_period[p] = 30;
     env.cycles(8000);
+
+    // A lossless packet meets a full pool only now and then, so the run goes
+    // on until one has been charged to headroom.
+    for (int round = 0; round < 6 && model.headroom_charges == 0; round++) env.cycles(4000);
     $display("[review_commit_headroom] lossless drops %0d, headroom watermark %0d", model.lossless_drops, model.mark_hr);
     check(model.lossless_drops == 0, "lossless packets dropped");
     corner_seen("review_commit_headroom", "lossy admissions on a queue minimum without shared room", model.min_admit_no_room);

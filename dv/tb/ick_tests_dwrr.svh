@@ -34,6 +34,7 @@
     real    sum_over [DT_DWRR_CLASSES];
     real    worst_over [DT_DWRR_CLASSES];
     longint over_cycles [DT_DWRR_CLASSES];
+    bit     drained     [DT_DWRR_CLASSES];
     longint admitted_cells [DT_DWRR_CLASSES];
     longint admitted_pkts [DT_DWRR_CLASSES];
     longint dropped_pkts [DT_DWRR_CLASSES];
@@ -63,6 +64,7 @@
       sum_over[c]    = 0.0;
       worst_over[c]  = -1.0e9;
       over_cycles[c] = 0;
+      drained[c]     = 0;
     end
 
     // Fill to the thresholds with the port held
@@ -90,6 +92,14 @@
         int  occupancy = model.visible.q[c];
         real limit     = alpha[c] * (DT_DWRR_SHARED - model.visible.sh);
         if (model.cycle - released < DT_DWRR_SETTLE) continue;
+
+        // Cells admitted while the port was held stay above the lower
+        // threshold of later arrivals, so each queue is checked from the
+        // first cycle it has drained to its threshold.
+        if (!drained[c]) begin
+          if (occupancy > limit) continue;
+          drained[c] = 1;
+        end
         if (occupancy > limit + alpha[c] * DT_DWRR_LEN) begin
           if (over_cycles[c] == 0)
             check(0, $sformatf("cycle %0d class %0d occupancy %0d above threshold %0.2f by more than one packet",

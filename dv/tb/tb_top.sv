@@ -64,10 +64,16 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
+  // The netlist of the gate-level run has its parameters fixed and no
+  // hierarchy, so checkers and observation nets are left out there.
+`ifdef ICK_GATES
+  ick_tm dut (
+`else
   ick_tm #(
       .NUM_CELLS    (NUM_CELLS),
       .DESC_PER_POOL(DESC_PER_POOL)
   ) dut (
+`endif
       .clk          (clk),
       .rst_n        (vif.rst_n),
       .pclk         (pclk),
@@ -110,6 +116,7 @@ module tb_top;
       .s_apb_pslverr(vif.pslverr)
   );
 
+`ifndef ICK_GATES
   bind ick_tm ick_tm_checker #(
       .NUM_CELLS    (NUM_CELLS),
       .DESC_PER_POOL(DESC_PER_POOL)
@@ -170,10 +177,48 @@ module tb_top;
       dut.cfg_desc_reserve, dut.cfg_lossless, dut.cfg_group_limit, dut.cfg_headroom_limit,
       dut.cfg_xoff, dut.cfg_xon, dut.cfg_headroom_size, dut.cfg_shared_xoff_margin,
       dut.cfg_shared_xon_margin, dut.cfg_desc_xoff_margin, dut.cfg_desc_xon_margin};
+`else
+  for (genvar q = 0; q < NQ; q++) begin : g_obs
+    assign vif.obs_queue_count[q]    = '0;
+    assign vif.obs_group_shared[q]   = '0;
+    assign vif.obs_group_headroom[q] = '0;
+  end
+
+  assign vif.obs_buffer_used   = '0;
+  assign vif.obs_shared_used   = '0;
+  assign vif.obs_headroom_used = '0;
+  assign vif.obs_desc_used     = '0;
+  assign vif.obs_free_cells    = '0;
+  assign vif.init_done         = vif.enq_ready[0];
+
+  wire [CFG_W-1:0] cfg_active = '0;
+`endif
+
   logic [CFG_W-1:0] cfg_last;
 
   always @(posedge clk) cfg_last <= cfg_active;
   assign vif.cfg_changed = vif.rst_n && (cfg_active != cfg_last);
+
+  // ---------------------------------------------------------------------------
+  // Control outputs known after reset
+  // ---------------------------------------------------------------------------
+  // The model samples two-state copies, so an unknown left by the reset, as in
+  // the netlist run from X, is caught here. The check starts when init_done
+  // rises, and at the latest at the initialization bound.
+  int unsigned released_cycles = 0;
+
+  always @(posedge clk) begin
+    released_cycles <= (vif.rst_n === 1'b1) ? released_cycles + 1 : 0;
+    if (vif.rst_n === 1'b1 && (vif.init_done === 1'b1 || released_cycles > NUM_CELLS / 2 + 64) &&
+        $isunknown({vif.enq_ready, vif.dec_valid, vif.grant_valid, vif.deq_valid, vif.pause}))
+      $error("control output unknown after reset: s_enq_ready %b m_dec_valid %b m_grant_valid %b m_deq_valid %b m_pause %h",
+             vif.enq_ready, vif.dec_valid, vif.grant_valid, vif.deq_valid, vif.pause);
+  end
+
+  always @(posedge pclk)
+    if (vif.presetn === 1'b1 && $isunknown({vif.pready, vif.pslverr}))
+      $error("APB control output unknown after reset: s_apb_pready %b s_apb_pslverr %b",
+             vif.pready, vif.pslverr);
 
   // ---------------------------------------------------------------------------
   // Test selection and watchdog
@@ -185,6 +230,9 @@ module tb_top;
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     env   = new(vif, NUM_CELLS, DESC_PER_POOL);
+`ifdef ICK_GATES
+    env.model.check_counters = 0;
+`endif
     tests = new(env);
     tests.run(name);
     $finish;
