@@ -155,6 +155,34 @@ module tb_top;
       .init_done     (init_done)
   );
 
+  bind ick_tm ick_core_checker #(
+      .NUM_CELLS    (NUM_CELLS),
+      .DESC_PER_POOL(DESC_PER_POOL)
+  ) u_core_checker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_enq_valid   (s_enq_valid),
+      .s_enq_ready   (s_enq_ready),
+      .s_enq_length  (s_enq_length),
+      .s_enq_class   (s_enq_class),
+      .m_dec_valid   (m_dec_valid),
+      .m_dec_admit   (m_dec_admit),
+      .m_grant_valid (m_grant_valid),
+      .m_grant_ready (m_grant_ready),
+      .m_grant_cell  (m_grant_cell),
+      .m_grant_first (m_grant_first),
+      .m_grant_last  (m_grant_last),
+      .m_deq_valid   (m_deq_valid),
+      .m_deq_port    (m_deq_port),
+      .m_deq_class   (m_deq_class),
+      .m_deq_cell    (m_deq_cell),
+      .m_deq_sop     (m_deq_sop),
+      .m_deq_eop     (m_deq_eop),
+      .s_credit      (s_credit),
+      .obs_free_cells(obs_free_cells),
+      .init_done     (init_done)
+  );
+
   // ---------------------------------------------------------------------------
   // Observation nets
   // ---------------------------------------------------------------------------
