@@ -108,6 +108,8 @@ synth-unit:
 # -----------------------------------------------------------------------------
 # Layout, equivalence and gate-level test (not in CI)
 # -----------------------------------------------------------------------------
+# Fails when a layout figure misses its target or cannot be read. STEPS picks
+# some of synth, layout, report, equivalence and gates.
 pnr:
 	@$(PNR_RUN)
 

@@ -11,8 +11,9 @@ export DESIGN_NICKNAME  = ick_tm
 # -----------------------------------------------------------------------------
 # Netlist and constraints
 # -----------------------------------------------------------------------------
-# The flow starts from the synthesized layout-size netlist.
-export SYNTH_NETLIST_FILES = $(ICK_ROOT)/build/pnr/synth/synth.v
+# The flow starts from the synthesized layout-size netlist, which the layout
+# script writes beside the flow's work folder.
+export SYNTH_NETLIST_FILES = $(WORK_HOME)/../synth/synth.v
 export SDC_FILE            = $(ICK_ROOT)/syn/constraints.sdc
 
 # -----------------------------------------------------------------------------
@@ -31,18 +32,23 @@ export GDS_ALLOW_EMPTY  = fake.*
 # -----------------------------------------------------------------------------
 # Floorplan, placement and routing
 # -----------------------------------------------------------------------------
-# Standard cells take about 60% of the area and the register-file macros the
-# rest. A 35% utilization leaves the router channels between the macro
-# columns, whose pins sit on one edge.
-export CORE_UTILIZATION  = 35
+# Standard cells take about three quarters of the area and the register-file
+# macros the rest. Each macro has 210 pins on one short edge, so a 30%
+# utilization leaves room for their halos and escape routes.
+export CORE_UTILIZATION  = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 # The placer spreads cells to the lowest density the core allows plus this
 # margin, rather than to a fixed density, so congested regions thin out.
 export PLACE_DENSITY_LB_ADDON = 0.20
-export MACRO_PLACE_HALO  = 2 2
+# The platform's own halo. With 2 um the pin edges of neighbouring macro
+# columns faced each other across a channel too narrow for their wires.
+export MACRO_PLACE_HALO  = 10 10
+# Macros are placed on the row grid, and their pins are then moved onto the
+# routing tracks.
+export POST_MACRO_PLACE_TCL = $(ICK_ROOT)/syn/macro_snap.tcl
 # Timing repair works on every violating endpoint, not only the worst ones.
 export TNS_END_PERCENT   = 100
-# The router's stock iteration limit: a run ends when its violations are
-# cleared or after 64 iterations.
+# The router's stock iteration limit. A run ends when its violations are
+# cleared, when their count stops falling, or after 64 iterations.
 export DETAILED_ROUTE_END_ITERATION = 64
