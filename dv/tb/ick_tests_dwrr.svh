@@ -35,6 +35,7 @@
     real    worst_over [DT_DWRR_CLASSES];
     longint over_cycles [DT_DWRR_CLASSES];
     bit     drained     [DT_DWRR_CLASSES];
+    longint checked     [DT_DWRR_CLASSES];
     longint admitted_cells [DT_DWRR_CLASSES];
     longint admitted_pkts [DT_DWRR_CLASSES];
     longint dropped_pkts [DT_DWRR_CLASSES];
@@ -65,6 +66,7 @@
       worst_over[c]  = -1.0e9;
       over_cycles[c] = 0;
       drained[c]     = 0;
+      checked[c]     = 0;
     end
 
     // Fill to the thresholds with the port held
@@ -108,6 +110,7 @@
         end
         sum_queue[c] += occupancy;
         sum_over[c]  += occupancy - limit;
+        checked[c]++;
         if (occupancy - limit > worst_over[c]) worst_over[c] = occupancy - limit;
       end
       if (model.cycle - released >= DT_DWRR_SETTLE) samples++;
@@ -118,8 +121,9 @@
 
     // Occupancy against the threshold
     for (int c = 0; c < DT_DWRR_CLASSES && samples > 0; c++) begin
-      real mean_queue = sum_queue[c] / samples;
-      real mean_over  = sum_over[c] / samples;
+      real mean_queue = (checked[c] > 0) ? sum_queue[c] / checked[c] : 0.0;
+      real mean_over  = (checked[c] > 0) ? sum_over[c] / checked[c] : 0.0;
+      check(checked[c] > 0, $sformatf("class %0d never drained to its threshold", c));
       $display("[dt_dwrr] class %0d alpha %0.2f: mean occupancy %0.2f, settled value %0.2f, mean excess over the threshold %0.2f, worst %0.2f",
                c, alpha[c], mean_queue, settled[c], mean_over, worst_over[c]);
       check(mean_queue >= settled[c] - 2.0 && mean_queue <= settled[c] + 2.0,
