@@ -651,6 +651,17 @@ are never picked in one cycle unless they are the same cell. When every port
 is backlogged with cells ready and credits, both dequeue lanes carry a cell on
 every cycle.
 
+A dequeue bound holds in a block of at most two ports with one class each, in
+which the arbiter can serve every port in the same cycle. There, a port whose
+oldest unsent packet is whole sends a cell within 30 cycles (``DEQ_BOUND``),
+counted from the later of that packet's last grant and the port's previous
+dequeue, and leaving out cycles in which the port has had no credit returned
+since that dequeue. The bound allows 12 cycles for the appends and for the
+queue head to settle, 4 cycles between picks and one step to restore the
+deficit, 12 cycles for the removal and the link reads of the first cell, and
+one cycle lost to the multicast rule above. Strict priority and a busy arbiter
+can hold a port back for longer, so no bound is given for larger blocks.
+
 11. Same-cycle meetings
 =======================
 

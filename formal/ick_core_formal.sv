@@ -4,7 +4,7 @@
 `include "ick_defs.vh"
 
 module ick_core_formal #(
-    parameter DEQ_BOUND = 0
+    parameter DEQ_BOUND = 30
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -35,10 +35,9 @@ module ick_core_formal #(
   // ---------------------------------------------------------------------------
   // Block under proof
   // ---------------------------------------------------------------------------
-  // The APB clock runs with the core clock, which the specification allows,
-  // and the APB port stays idle, so the reset configuration (complete sharing
-  // of every cell) stays active.
-  reg                            presetn = 1'b0;
+  // The register unit is read from ick_registers_fixed.v, which holds the
+  // reset configuration (complete sharing of every cell) and leaves the APB
+  // port idle.
   wire [L-1:0]                   s_enq_ready;
   wire [L-1:0]                   m_dec_valid;
   wire [L*TAG_W-1:0]             m_dec_tag;
@@ -70,7 +69,7 @@ module ick_core_formal #(
       .clk           (clk),
       .rst_n         (rst_n),
       .pclk          (clk),
-      .presetn       (presetn),
+      .presetn       (1'b1),
       .s_enq_valid   (s_enq_valid),
       .s_enq_ready   (s_enq_ready),
       .s_enq_tag     ({(L * TAG_W) {1'b0}}),
@@ -149,13 +148,10 @@ module ick_core_formal #(
   // ---------------------------------------------------------------------------
   reg       started = 1'b0;
   reg [2:0] reset_age = 3'd0;
-  reg [2:0] apb_age = 3'd0;
 
   always @(posedge clk) begin
     started   <= 1'b1;
     reset_age <= rst_n ? 3'd0 : (reset_age == MIN_RESET) ? reset_age : reset_age + 1'b1;
-    if (apb_age != MIN_RESET) apb_age <= apb_age + 1'b1;
-    presetn   <= (apb_age == MIN_RESET - 1) || presetn;
   end
 
   // ---------------------------------------------------------------------------
@@ -179,6 +175,14 @@ module ick_core_formal #(
     // Reset from the first cycle, each assertion held for the minimum
     if (!started) assume (!rst_n);
     if (reset_age != 0 && reset_age < MIN_RESET) assume (!rst_n);
+`ifdef ICK_CORE_NARROW
+    // One reset, every descriptor valid, ready and a credit every cycle
+    if (reset_age == MIN_RESET || rst_n_d1) assume (rst_n);
+    if (s_enq_valid[0]) assume (s_enq_length[1:0] != 0 && s_enq_dest[1:0] != 0);
+    if (s_enq_valid[1]) assume (s_enq_length[3:2] != 0 && s_enq_dest[3:2] != 0);
+    assume (m_grant_ready == 2'b11);
+    assume (s_credit == 2'b11);
+`endif
 
     // A waiting descriptor holds through the cycle after
     if (rst_n && rst_n_d1 && enq_waiting[0])

@@ -440,8 +440,9 @@ module ick_core_checker #(
   // ---------------------------------------------------------------------------
   // Progress
   // ---------------------------------------------------------------------------
-  // A bound of zero leaves progress unchecked. The specification gives no
-  // dequeue bound, so neither the testbench nor the proof sets one.
+  // A bound of zero leaves progress unchecked. The dequeue bound of the
+  // specification holds only at two ports with one class each, so the proof
+  // harness sets it and the 16-port testbench leaves it at zero.
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_progress
