@@ -309,3 +309,28 @@ which ``presetn`` is low the slave neither starts nor completes a transfer.
 PREADY and PSLVERR therefore fall at that edge, and no request raised then
 reaches the core. The request synchronizers in the core domain carry no
 reset, so the core can answer every request while it is in reset.
+
+8. Unit size
+============
+
+The flops and cells of each unit are listed below. The product-size columns
+come from ``make synth-unit``, which synthesizes one unit alone at product
+size on the ASAP7 RVT slow-corner libraries at 2.5 ns. Cells include the
+register-file macros, which are also counted on their own. The layout-size
+column counts the flops of each unit instance in the netlist that the layout
+build of ``make synth`` writes, because the unit build has no layout size.
+
+.. table:: Flops and cells per unit
+
+   ==================  ==============  ==============  ==============  ==============
+   Unit                Cells,          Flops,          Macros,         Flops,
+                       product         product         product         layout
+   ==================  ==============  ==============  ==============  ==============
+   ick_admission               66,131          10,663               0           9,511
+   ick_lossless                48,653           4,858               0           4,045
+   ick_free_cells              52,076          14,570              64          14,135
+   ick_multicast                9,597           2,312              32           2,221
+   ick_queue_manager          303,725          56,298             640          46,836
+   ick_egress                  34,293           5,776               0           5,466
+   ick_registers              132,558          28,887               4          25,831
+   ==================  ==============  ==============  ==============  ==============

@@ -8,9 +8,16 @@ Ickworth-TM Design Review
 The plan was read against the requirements before the RTL was written, by
 readers who had no part in it and who reported only faults they could show
 with a concrete case. A second reading added cases C1 to C4. Every finding
-below was fixed in the plan or the specification before the RTL of its unit
-was written. The table gives the failing case, its severity, the fix and the
-test or run that covers it.
+from R1 to C4 was fixed in the plan or the specification before the RTL of
+its unit was written.
+
+Cases C5 to C9 and V1 to V3 come from a reading of the finished RTL,
+testbench and documents, and from the layout and the whole-block proof. C5
+changed the specification's headroom figures and the testbench, C6 the reset
+distribution in the RTL and the constraints, and C8 the RAM wrapper and the
+layout settings. C7 and C9 are open, and C8 only in part. Rows V1 to V3 are
+gaps in verification and changed no RTL. The table gives the failing case,
+its severity, the fix and the test or run that covers it.
 
 .. table:: Review findings
 
@@ -70,10 +77,55 @@ test or run that covers it.
                    the cell counts stay low, so no pause is sent   fall below a margin, with hysteresis. The
                    and lossless packets are dropped for lack of    margin covers the copies delivered during the
                    descriptors.                                    pause response.
+   C5    major     The headroom budget takes one minimum frame     The limit is ceil((D + 8) / 10.752) +           lossless_zero_drop,
+                   per 13.44 cycles, the frame time at 500 MHz.    MAX_PKT_CELLS, 130 cells for D = 1000, and the  lossless_headroom_short,
+                   At 400 MHz a 25GbE port starts one per 10.752   descriptor margin 1,520 copies per group. The   review_desc_pause
+                   cycles, so a port that sends minimum frames     testbench's lossless senders run at the full
+                   and then a longest packet can deliver up to     wire rate until they react to pause.
+                   130 cells after pause against a limit of 111.
+   C6    major     ``rst_n`` is a false path, so layout never      Each reset is registered on entry and each      reset_first_cycle, make synth
+                   times its tree of about 100,000 registers. A    unit is reset from its own copy, so every
+                   release that reaches the egress a cycle after   reset path is timed. The control outputs are
+                   the other units ignores a credit returned in    masked by the copies, and a credit returned
+                   the first cycle after the reset, and the port   while the egress leaves reset is held until
+                   loses it for good.                              it can be counted.
+   C7    major     Lossy 12-copy packets ahead of lossless         None in the RTL yet. Section 8.2 states that a  lossless_lane_wait
+                   descriptors at both enqueue lanes hold them     wait at the lanes adds to D, and the test
+                   back while ready is low. The lossless port      stays in the suite as a known failure.
+                   starts frames for longer than D after the
+                   block saw its cells, and its longest packet
+                   exceeds a headroom of 130 cells.
+   C8    major     Each register-file macro has 210 M4 pins on     Narrow entries share macro words (96 macros at  make pnr
+                   one short edge, and its own M4 supply straps    the layout size), the write side is registered
+                   end 0.024 um from some of them. With 180        once per 16 macros, and the platform's 10 um
+                   macros and 2 um halos the router stopped with   halo and 30% utilization are used. Setup after
+                   14,551 violations at those pins, and setup      clock-tree synthesis is +362 ps. The pins
+                   after clock-tree synthesis was only +38.9 ps.   beside the straps still fail, so the layout is
+                                                                   open.
+   C9    critical  The whole-block proof at 8 cells, 2 queues and  None yet. The failing run is kept in the proof  make formal (ick_core order)
+                   8 descriptors per pool, run to the first        as a task that is expected to fail, and every
+                   dequeue, sends the last cell of a queue's       simulation at the layout and product sizes
+                   third packet first, from a descriptor that was  passes the same checker.
+                   never appended.
+   V1    minor     Three overloaded queues of one port share a     Section 10.2 of the specification states how    dt_dwrr
+                   level with quanta 48, 24 and 12 under dynamic   thresholds and quanta interact. A test of the
+                   thresholds. No test checked that each settles   whole block checks both against the model.
+                   at its own threshold while the cells sent
+                   follow the quanta.
+   V2    minor     The mutant table holds no queue manager row     Sixteen rows drawn from these two units alone,  make mutants
+                   and one waived egress row, so no planted fault  half in control logic. Each is caught by its    (m31 to m46)
+                   tests the sub-queue merge, head refill, free    unit tests or proved equivalent. The draw put
+                   descriptor list, deficit round robin, cell      none in the scheduler or the dequeue arbiter.
+                   walk or dequeue arbiter.
+   V3    major     ``corner_free_realloc`` passed when any         Each corner and review test counts its exact    corner_* and review_* tests
+                   pointer was reused within 8 cycles of its       event in the reference model, prints the count
+                   release, and ``corner_last_pointer`` only       and fails at zero. The stimulus was changed
+                   printed the grants of both lanes, so a corner   where the event was missed. Two corners are
+                   or review test could pass in a run where its    not reached at the top level and are known
+                   corner never occurred.                          failures.
    ====  ========  ==============================================  ==============================================  ============================
 
-The names in the last column are tests of the top-level suite, except R3,
-which is covered by the synthesis of the whole block. The unit testbenches
-repeat the cases of their own unit (for example the sequence merge of C1 in
-the queue manager's suite and the bank steering of R2 in the free-cell
-manager's suite).
+The names in the last column are tests of the top-level suite unless a make
+target is named. The unit testbenches repeat the cases of their own unit (for
+example the sequence merge of C1 in the queue manager's suite and the bank
+steering of R2 in the free-cell manager's suite).

@@ -16,19 +16,21 @@ The top-level testbench is built from the parts below.
 
 .. table:: Top-level testbench parts
 
-   ===================  =================  ====================================================
-   Part                 File               Function
-   ===================  =================  ====================================================
-   Top level            tb_top.sv          Clocks, pin packing, DUT, bound checker, watchdog
-   Interface            ick_tm_if.sv       Pins and observation nets, sized for the product
-   Traffic sources      ick_env.sv         Saturating, Bernoulli and on/off ingress ports
-   MAC model            ick_env.sv         Cell slots per port, one credit per freed slot
-   APB master           ick_env.sv         APB4 transfers on ``pclk``, checked on completion
-   Reference model      ick_model.sv       Admission, counters, grants, dequeues, pause
-   Cover points         ick_model.sv       Hit counters of section 4, printed per test
-   Tests                ick_tests.sv       Directed and random tests selected by ``+TEST``
-   Bound checker        ick_tm_checker.sv  Handshakes, decision latency, reset, pointer count
-   ===================  =================  ====================================================
+   ===================  ===================  ====================================================
+   Part                 File                 Function
+   ===================  ===================  ====================================================
+   Top level            tb_top.sv            Clocks, pin packing, DUT, bound checker, watchdog
+   Interface            ick_tm_if.sv         Pins and observation nets, sized for the product
+   Traffic sources      ick_env.sv           Saturating, Bernoulli and on/off ingress ports
+   MAC model            ick_env.sv           Cell slots per port, one credit per freed slot
+   APB master           ick_env.sv           APB4 transfers on ``pclk``, checked on completion
+   Reference model      ick_model.sv         Admission, counters, grants, dequeues, pause
+   Cover points         ick_model.sv         Hit counters of section 4, printed per test
+   Tests                ick_tests.sv         Directed and random tests selected by ``+TEST``
+   Bound checker        ick_tm_checker.sv    Handshakes, decision latency, reset, pointer count
+   Bound checker        ick_core_checker.sv  Cell ownership and queue order against its own model,
+                                             shared with the whole-block proof
+   ===================  ===================  ====================================================
 
 The reference model is a transaction-level copy of the specification. It
 decides every accepted descriptor at its acceptance cycle, lane 0 first, and
@@ -57,6 +59,10 @@ ingress ports. A source picks the destination queue, length, multicast fan-out
 and priority of every packet and delays its ports at the wire rate of a 25GbE
 port unless the test scales time. Paused priorities start no new packet after
 the pause response delay ``D`` of the test (1000 cycles unless stated). The
+lossless tests use line-rate senders, which send the shortest frame that fills
+each packet back to back at the 25GbE wire rate until they react to pause.
+One kind sends minimum frames and makes its last frame before the reaction a
+longest packet, and the other sends longest packets only. The
 MAC of each egress port holds 32 cells, frees one every ``mac_period`` cycles
 and returns a credit per freed slot. Tests hold credits to build backlogs, and
 random ready on the grant streams and gaps on the enqueue lanes stress the
@@ -88,8 +94,16 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
                                        counters read back
    policies                  1, 7      Each policy at its boundaries, the packet checks in order,   5.3 to 5.5    Passes
                                        the lossless charge, then random policies and levels
-   lossless_zero_drop        1         No lossless drop beside lossy unicast and 16-copy floods,    5.5, 8.1,     Passes
-                                       headroom of 111 cells for ``D`` = 1000                       8.2
+   lossless_zero_drop        1         No lossless drop with headroom of 130 cells for ``D`` =      5.5, 8.1,     Passes
+                                       1000, for both line-rate senders, first with every credit    8.2
+                                       held so that all cells sent after pause stay, then beside
+                                       lossy unicast and 16-copy floods
+   lossless_headroom_short   1         The minimum-frame sender with credits held against a limit   8.2           Passes
+                                       of 111 cells, sized for a 500 MHz clock: HEADROOM drops in
+                                       the model and in the drop counters
+   lossless_lane_wait        1         The minimum-frame sender with the credits of its ports       8.2           Known failure
+                                       held, behind lossy 12-copy packets at both enqueue lanes:
+                                       no lossless drop
    multicast_sweep           1, 2      Fan-out 2, 5 and 16 at three multicast shares, with random   4.5, 7        Passes
                                        grant ready and lane gaps
    grant_continuity          1         No gap between the grants of a lane while pointers are       4.4           Known failure
@@ -101,13 +115,23 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
    scheduler_dwrr            1, 5      Cells of two level 1 queues with quanta 48 and 16 within     10.2          Passes
                                        one longest packet plus one quantum of the model's deficit
                                        round robin
+   dt_dwrr                   1, 6      Three overloaded level 1 queues of one port with quanta 48,  5.4, 10.2     Passes
+                                       24 and 12 and alphas 1, 1 and 2 in M = 640: mean occupancy
+                                       within 2 cells of the settled value, never above the
+                                       threshold by more than alpha times one packet, cells sent
+                                       equal to the model's deficit round robin, drop counters
+                                       read back
    multicast_accept_rate     1, 2 P    16-copy packets accepted at one per 8 cycles, with no drop   4.2           Passes
-   corner_free_realloc       1         Multicast pointers granted again soon after their release    7, 11         Passes
-   corner_last_pointer       1         Both lanes waiting on the last free pointer                  4.4, 11       Passes
-   corner_lower_threshold    1         Lowered maximum and pool drop later arrivals and keep        5.4           Passes
-                                       stored cells
-   corner_xon_dequeue        1         Repeated XOFF and XON crossings with dequeues                8.1, 11       Passes
-   corner_reset_nonempty     1         Core reset with every queue holding cells                    3.2           Passes
+   corner_free_realloc       1         A multicast cell granted again in cycle ``d + 4`` after its  7, 11         Passes
+                                       last copy left in ``d``, the earliest section 11 allows
+   corner_last_pointer       1         A cycle with a cell due on both lanes and one free pointer   4.4, 11       Known failure
+   corner_lower_threshold    1         A commit that leaves a queue above its lowered maximum or    5.4           Passes
+                                       pool, drops at that queue afterwards, and its stored cells
+                                       kept
+   corner_xon_dequeue        1         XON crossings in the cycle a release of the group lands,     8.1, 11       Passes
+                                       and some with a decision of the group landing too
+   corner_reset_nonempty     1         Core reset taken while every queue holds cells in the model  3.2           Passes
+                                       and on the observation nets
    reset_core_traffic        1         Core reset in the middle of multicast traffic                3.2           Passes
    reset_apb_transfer        1         APB reset during a write, with traffic running               3.3           Passes
    reset_first_cycle         1         Credits ignored while ``rst_n`` is low and counted from      3.2, 3.3,     Passes
@@ -121,29 +145,80 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
    registers_counters        1         Drop counters and watermarks after random traffic, then      9.1           Passes
                                        their clearing writes
    random_start              1, 5      Two-state random start value in every flip-flop              3.2           Passes
-   review_reset_multicast    1         Core reset while multicast copies are partly sent            3.2, 7        Passes
+   review_reset_multicast    1         Core reset while multicast cells have some copies sent,      3.2, 7        Passes
+                                       those pointers granted again to multicast packets and
+                                       released on their last copy
    review_bank_backpressure  1         Free pointers of one then two banks with grant               4.4, 10.3     Passes
-                                       backpressure
-   review_credit_burst       1         Both dequeue lanes busy when every port is backlogged        10.3          Passes
+                                       backpressure, including cycles where a lane is held
+                                       inside a packet, the other lane has a cell due, and every
+                                       other free pointer lies in the held pointer's bank
+   review_credit_burst       1         Both dequeue lanes busy when every port is backlogged, with  10.3          Passes
+                                       two one-cell copies dequeued in one cycle
    review_collisions         1, 4      Both lanes on one queue and one group, lane 1 partly         11            Passes
-                                       admitted
-   review_lane_skew          1         All traffic on lane 0 with no descriptor drop                5.3, 6        Passes
-   review_order_36           1         A 36-cell packet and a later packet of the same queue on     6             Passes
-                                       the other lane leave in decision order
-   review_buffer_full_mcast  1         A 16-copy packet that fills the buffer exactly               5.3, 7        Passes
+                                       admitted, and lane 1 at a queue where lane 0 of its cycle
+                                       was dropped while admitted at another
+   review_lane_skew          1         All traffic on lane 0, holding more descriptors than one     5.3, 6        Passes
+                                       pool has, with no descriptor drop, then lossless copies
+                                       admitted on the descriptor reserve beside DESC drops of
+                                       lossy multicast
+   review_order_36           1         A 36-cell packet completed after two newer packets of the    6             Passes
+                                       same queue on the other lane, all leaving in decision order
+   review_buffer_full_mcast  1         A 16-copy packet that fills the buffer exactly, its first    5.3, 7        Passes
+                                       cell freed and granted again while every copy still has
+                                       its second cell to send
    review_commit_headroom    1         Minimums and partitions refused when they reach into the     9.2           Passes
-                                       headroom
-   review_desc_pause         1 P       Pause on the descriptor margin with 16-copy traffic          8.1           Passes
+                                       headroom, then minimum-allocation queues admitting without
+                                       shared room beside headroom-charged lossless packets, with
+                                       no lossless drop
+   review_desc_pause         1 P       Pause on the descriptor margin of section 8.2 for 16         8.1, 8.2      Passes
+                                       groups, with 16-copy traffic of minimum frames at line rate
+                                       and no lossless drop, raising pause on the descriptor
+                                       margin alone
    cover_closure             1         Every cover point of section 4 hit by the list               Plan 5        Passes
    ========================  ========  ===========================================================  ============  ==============
 
-One known failure remains. In ``grant_continuity`` a lane leaves gaps
+Each ``corner_`` and ``review_`` test counts, in the reference model, the
+event that it exists for, prints the count and fails when the count is zero,
+beside its checks on what followed. Cycles of a release are counted from the
+cycle ``d`` in which the last copy of the cell was dequeued, as in section 7
+of the Interface Specification.
+
+Four known failures remain. In ``grant_continuity`` a lane leaves gaps
 between the grants of admitted packets while many pointers are free. Every
 gap was traced to a completed packet waiting for its queue appends, which
 section 4.4 allows, but the test still checks for no gap at all and stays in
 the list as a known failure. ``grant_continuity_unicast`` runs the same
 traffic without multicast, where the appends always keep up, and passes with
 no gap.
+
+A released pointer passes one register of its free-pointer bank before a
+grant engine can take it, so a multicast cell is never freed and granted in
+one cycle. ``corner_free_realloc`` counts the nearest event, a multicast cell
+granted again in the earliest cycle that section 11 allows.
+
+``corner_last_pointer`` fails because its event cannot occur at the top
+level. The buffer check of section 5.3 counts every admitted cell in ``BUF``
+before its grant, so the free pointers never fall below the admitted cells
+that wait for one, and two lanes with a cell due always see two. The meeting
+is reached only in the free-cell unit test ``last_cell``.
+
+``lossless_lane_wait`` fails because the headroom of section 8.2 of the
+Interface Specification assumes that a lossless descriptor is accepted as it
+arrives. Lossy 12-copy packets ahead of it at both enqueue lanes hold it back,
+so the sender starts more frames before it reacts to pause. Each group
+reaches 97 headroom cells before its longest packet, which then exceeds the
+limit of 130 cells, and 2 lossless packets are dropped (``make test``).
+
+In ``dt_dwrr`` the longest packet ``L`` is 4 cells. A packet is admitted only
+while ``Q + n`` is within the threshold, and its own charge lowers the
+threshold by alpha times ``n``, so a queue may stand up to alpha times ``L``
+above its threshold just after an admission. While arrivals outrun the port it
+stays less than one packet below it, so the mean excess must lie between
+``-L`` and alpha times ``L``. The occupancy checks start 1,500 cycles after
+the port is released, because cells admitted while the port was held stay
+above the lower threshold that later arrivals see until they drain. The
+cells sent are compared exactly with the deficit round robin of the queued
+packets, because every queue stays ready at every pick.
 
 3.2 Unit tests
 --------------
@@ -236,7 +311,21 @@ product or layout size.
    registers      core_reset           1      Accesses during core reset and initialization       3.2           Passes
    registers      core_reset_mid       1      Core reset during an APB transfer                   3.3           Passes
    registers      apb_reset_mid        1      APB reset during a transfer                         3.3           Passes
+   ram            random               14     Random reads and writes against a reference array,  Architecture  Passes
+                                              flop and macro branches, packed and unpacked widths 3.3
+   ram            back_to_back         9      Writes to one word on consecutive cycles, reads of  Architecture  Passes
+                                              the entry and its neighbour the cycle after         3.3
+   ram            fill                 6      Every entry written, then read back                 Architecture  Passes
+                                                                                                  3.3
    =============  ===================  =====  ==================================================  ============  ======
+
+The RAM wrapper's tests run each memory shape of both sizes (the cell links,
+reference counts, free-pointer pairs, descriptor free lists, descriptors and
+drop counters) with and without ``ICK_USE_MACROS``. Four top-level lines run
+``smoke``, ``full_rate`` and ``multicast_sweep`` with the macros as well.
+The testbench also fails any test in which a valid, ready, pause or APB
+control output is unknown after reset, which the gate-level run of
+``make pnr`` relies on.
 
 4. Cover points
 ===============
@@ -363,3 +452,24 @@ own, through the same script with their ids.
 
 Rows m33 and m41 narrow a zero constant that the assignment or the compare
 widens again, so the module is unchanged, and both are proved equivalent.
+
+7. Formal proofs
+================
+
+The free-cell manager and the multicast release are proved at 8 and 16 cells,
+and the whole block is checked at 8 cells and 2 queues, as the Ickworth-TM
+Formal Proofs document describes in its sections 2 and 3. The whole-block
+properties (cells conserved, pointers granted only while free, every admitted
+cell leaving once per admitted port, and queue order) are written once in the
+bound checker ``ick_core_checker.sv``. The proof uses it as its model, and
+every top-level test runs it in the simulator at the layout or product size.
+
+The whole-block proof holds the register unit at its reset configuration.
+It is bounded at 26 cycles and ends before the first dequeue in cycle 33,
+where about 75 cycles are needed for every pointer to be granted and
+released three times. The dequeue, order and release properties therefore
+rest on the simulation runs of the bound checker. The dequeue bound of the
+interface specification (30 cycles, section 10.3) holds only at two ports
+with one class each, so the proof sets it and the top-level tests leave it
+off. A bounded run that reaches the first dequeue fails queue order, which
+stands in the known issues.
