@@ -44,9 +44,6 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 # The platform's own halo. With 2 um the pin edges of neighbouring macro
 # columns faced each other across a channel too narrow for their wires.
 export MACRO_PLACE_HALO  = 10 10
-# Macros are placed on the row grid, and their pins are then moved onto the
-# routing tracks.
-export POST_MACRO_PLACE_TCL = $(ICK_ROOT)/syn/macro_snap.tcl
 # Timing repair works on every violating endpoint, not only the worst ones.
 export TNS_END_PERCENT   = 100
 # The router's stock iteration limit. A run ends when its violations are
