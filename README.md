@@ -73,7 +73,7 @@ options are kept in `tools/`, whose README gives the tool of each step.
 | `make coverage` | The same tests under Verilator with line and branch coverage |
 | `make mutants` | Planted faults applied to copies and run against their tests |
 | `make synth` | Synthesis at product size (32,768 cells) and layout size (4,096 cells) |
-| `make pnr` | Layout of the 4,096-cell build with all 128 queues, then equivalence and a gate-level test |
+| `make pnr` | Layout of the 4,096-cell build with all 128 queues, its routing and slack at both corners checked, then equivalence and a gate-level test |
 
 ## Measured results
 
@@ -86,17 +86,20 @@ unless a test sets the product size.
 | Lane occupancy, random queues with back-to-back same-queue traffic, all 16 ports backlogged | 100% on both enqueue and both dequeue lanes | 100.00% on all four lanes over 3,000 cycles | `make test` (`full_rate`) |
 | Decision latency | exactly 5 cycles | 5 cycles for every request of every top-level test | `make test` (bound checker) |
 | Dynamic-threshold occupancy, M = 640, alpha 1/2, 1, 2 and S = 1, 3, 5 | within 2 cells of alpha*M/(1+alpha*S) | 27 queues within 0.45 cells | `make test` (`dt_occupancy`) |
-| Lossless drops with headroom for a 1,000-cycle pause response | zero | zero beside a lossy flood of the shared pool and beside a lossy multicast flood (headroom limit 111 cells) | `make test` (`lossless_zero_drop`) |
+| Lossless drops with headroom for a 1,000-cycle pause response | zero | zero with a headroom limit of 130 cells, for senders of minimum frames and of longest packets at the 25GbE wire rate, with credits held (at most 128 headroom cells per group) and beside a lossy flood of the shared pool and a lossy multicast flood. With a limit of 111 cells the minimum-frame sender loses 2 packets. Not met where lossy 12-copy packets hold the lossless descriptors at the enqueue lanes (2 packets lost, see the known issues) | `make test` (`lossless_zero_drop`, `lossless_headroom_short`, `lossless_lane_wait`) |
 | 32 queues in 640 cells at load 0.8, alpha 2^-2 to 2^5 | per-queue admits and drops equal to the model | equal, packet by packet and in the drop counters | `make test` (`study_sweep`) |
 | DWRR share, quanta 48:16 | the model's share | 1,493 and 507 cells, as the model | `make test` (`scheduler_dwrr`) |
+| Dynamic thresholds beside DWRR, three overloaded queues of one port, quanta 48:24:12, alpha 1, 1 and 2, M = 640 | mean occupancy within 2 cells of alpha*M/(1+sum of alphas), the model's share, admits and drops equal to the model | 127.47, 128.18 and 257.26 cells against 128, 128 and 256, and 865, 431 and 204 cells sent, as the model (seed 1), admits and drops equal packet by packet and in the drop counters | `make test` (`dt_dwrr`) |
 | 16-copy multicast acceptance | one packet per 8 cycles | 750 packets in 6,000 cycles, no drop | `make test` (`multicast_accept_rate`) |
-| Test suite | every test passes | 165 passed, 0 failed, 1 known failure | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | 99.7% of lines (1,570 of 1,574) and 99.7% of branches (1,388 of 1,392) over 165 tests; every cover point of the test plan hit | `make coverage` |
-| Planted faults | every one caught, at most two waived | 30 faults: 26 caught by their tests, 2 proved equivalent, 2 waived with a reason | `make mutants` |
-| Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR) | `make formal` |
-| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 617,309 cells, 115,967 flops, 476,547 um2 with 1,412 register-file macros (388,565 um2), +23 ps by the layout estimate | `make synth` |
-| Synthesis, layout size | timing met | 528,362 cells, 104,507 flops, 125,670 um2 with 180 macros (49,534 um2), +39 ps by the layout estimate | `make synth` |
-| Layout, 4,096 cells | routed, no DRC, no negative slack | not closed (see the known issues) | `make pnr` |
+| Test suite | every test passes | 200 passed, 0 failed, 3 known failures | `make test` |
+| Line and branch coverage of `rtl/` | 90% each | 99.7% of lines (1,583 of 1,587) and 99.7% of branches (1,392 of 1,396) over 200 tests; every cover point of the test plan hit | `make coverage` |
+| Planted faults | every one caught, at most two waived | 46 faults: 40 caught by their tests, 4 proved equivalent, 2 waived with a reason (the 16 faults of the queue manager and egress run on their own: 14 caught, 2 proved equivalent) | `make mutants` |
+| Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR); whole block at 8 cells and 2 queues, registers held at their reset configuration, checked to 26 cycles (bounded, no dequeue reached, about 75 needed), dequeue lanes on different ports proved (PDR); a bounded run to the first dequeue fails queue order and is kept as a task that is expected to fail (see the known issues) | `make formal` |
+| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 648,513 cells, 123,021 flops, 295,582 um2 with 740 register-file macros (203,639 um2), +6 ps by the layout estimate | `make synth` |
+| Synthesis, layout size | timing met | 544,177 cells, 108,068 flops, 104,138 um2 with 96 macros (26,418 um2), +37 ps by the layout estimate | `make synth` |
+| Layout, 4,096 cells, all 128 queues | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | not closed: routing stopped with 14,551 (first run) and 31,551 (second run) violations at the macro pins, and the figures per corner were not reached (see the known issues) | `make pnr` |
+| Gate-level test of the synthesized layout-size netlist | passes from X with every control output known after reset | `smoke` passes | `make pnr` (`STEPS=gates`) |
+| Gate-level test of the synthesized layout-size netlist, from X | the first top-level test passes, every control output known after reset | `smoke` passes over 1,880 cycles, with every control output known after reset | `make pnr` (gate-level step) |
 
 
 ## Known issues
@@ -109,17 +112,45 @@ reason.
   traffic the lanes leave gaps while the queue appends (two per cycle) are
   behind. The specification's section 4.4 allows these gaps. The unicast
   version of the test, which the specification forbids any gap in, passes.
-- The layout (`make pnr`) is not closed. In the one run made, setup was met
-  after placement (+274 ps) and after clock-tree synthesis (+8.8 ps), but
-  detailed routing still had about 13,000 violations after 6 iterations and
-  was stopped after 29 minutes. The equivalence check of the routed netlist
-  and the gate-level test were not reached.
+- `lossless_lane_wait` fails and stays in the suite as a known failure. The
+  headroom of the specification's section 8.2 assumes that lossless
+  descriptors are accepted as they arrive. Behind lossy 12-copy packets at
+  both enqueue lanes they wait, the sender starts more frames before it reacts
+  to pause, and with the lossless ports' credits held 2 packets are dropped at
+  a headroom limit of 130 cells (`make test`).
+- The layout (`make pnr`) is not closed after two full runs, and this is
+  recorded as a miss. Both runs stopped in detailed routing, when the
+  violation count no longer fell, with nearly every violation at the pins of
+  the `fakeregfile_128x64` macros. Each macro has 210 M4 pins on one short
+  edge, and its own M4 supply straps end 0.024 um from some of them, where
+  ASAP7 asks for 0.072 um beside wide metal.
+  - First run (180 macros, 2 um halos, 35% utilization): 14,551 violations
+    after seven router iterations, setup +38.9 ps and hold +0.2 ps after
+    clock-tree synthesis.
+  - Second run (96 packed macros, 10 um halos, 30% utilization, macro pins
+    moved onto the routing tracks): 31,551 violations after 13 router
+    iterations, the count having stayed near 13,300 from the sixth on.
+    Setup was +362 ps and hold +0.5 ps after clock-tree synthesis, and
+    +351 ps and +0.2 ps after global routing (worst of both corners).
+  - Moving the pins onto the tracks doubled the faults beside the straps, so
+    that step was removed again afterwards. A run of the same netlist without
+    it had 7,259 violations after four iterations when it was stopped by a
+    lack of memory.
+  - The finish stage, the slack per corner and the equivalence check of the
+    routed netlist were not reached. The equivalence step itself proved an
+    earlier synthesized netlist of this block equal to its RTL (2,414 s).
+  - Trials with four macros route the 64-word `fakeregfile_64x64`, whose
+    straps keep 0.072 um from its pins, without a violation. Using it doubles
+    the macro count (192 at the layout size). All figures here are from
+    `make pnr`.
 - Timing margins are thin. The layout estimate of synthesis meets 2.5 ns with
-  +23 ps (product) and +39 ps (layout size), but a timing with ideal clocks and
-  unbuffered wires misses by up to 873 ps, where one register drives the write
-  port of every macro of a RAM bank (up to 64 at product size), and by about
-  300 ps on the admission-to-lossless decide path. Both rely on buffering in
-  layout.
+  +6 ps (product) and +37 ps (layout size), but a timing with ideal clocks
+  and unbuffered wires misses by up to 291 ps (product) and 175 ps (layout
+  size) on the path from the admission snapshot to the descriptor and group
+  counters of the decide stage, which relies on buffering in layout. The
+  read address of a RAM still reaches every macro of the RAM (up to 256 pins
+  at product size), because a register there would add a cycle of read
+  latency, and is left to the buffers of layout too (`make synth`).
 - When free pointers lie in one bank only, a lane can wait for the other
   lane's packet before it gets a pointer (13 cycles seen in a proof trace).
   The progress property is proved only to a depth of 32 cycles.
@@ -127,12 +158,34 @@ reason.
   picks at most every 6 cycles, because of the link read and the settling
   time of the pick rule. Full rate needs several backlogged ports, as the
   full-rate target has.
-- Two allocations while one cell is free cannot arise at the top level,
-  because admission reserves every admitted cell. The case is covered in the
-  free-cell manager's own testbench only.
+- `corner_last_pointer` fails and stays in the suite as a known failure. Two
+  allocations while one cell is free cannot arise at the top level, because
+  admission reserves every admitted cell, so the test never counts both lanes
+  with a cell due and one free pointer. The case is covered in the free-cell
+  manager's own testbench only.
+- A multicast cell is never freed and granted again in one cycle, because a
+  released pointer passes one register of its free-pointer bank first. The
+  earliest reuse is `d + 4` for a last copy dequeued in `d`, as the
+  specification's section 11 states, and `corner_free_realloc` checks that it
+  occurs.
+- The whole-block proof (`ick_core`, 8 cells and 2 queues) is bounded at 26
+  cycles, which ends before the first dequeue in cycle 33. Every pointer
+  granted and released three times needs about 75 cycles, and the solver time
+  doubles with each cycle past 23. The dequeue, order and release properties
+  are therefore checked at depth only by the same checker in simulation, and
+  the dequeue bound, which the 16-port tests leave off, is not checked at
+  depth at all.
+- A bounded run of the whole-block proof that reaches the first dequeue fails
+  queue order at 8 cells and 2 queues. The first cell sent by queue 1, in
+  cycle 33, belongs to its third packet and comes from a descriptor that was
+  never appended. A replay in the simulator shows an unknown sequence number
+  in the admission decide stage from cycle 17. The bounded task is kept below
+  that depth until the fault is mended, and the failing run stays in the file
+  as the task `order`, which passes only while the failure is found
+  (Ickworth-TM Formal Proofs, section 3.5).
 - The APB clock must be no faster than the core clock, because the crossing
   relies on that to return to idle after an APB reset.
 - Two planted faults are waived because no test can see them: a reset value
   overwritten before its first read, and a zero padding that the assignment
-  cuts back to the same width. Two more are proved equivalent.
+  cuts back to the same width. Four more are proved equivalent.
 
