@@ -133,16 +133,17 @@ reason.
     Setup was +362 ps and hold +0.5 ps after clock-tree synthesis, and
     +351 ps and +0.2 ps after global routing (worst of both corners).
   - Moving the pins onto the tracks doubled the faults beside the straps, so
-    that step was removed again afterwards. A run of the same netlist without
-    it had 7,259 violations after four iterations when it was stopped by a
-    lack of memory.
+    that step was removed again afterwards. A run of the same flow by hand,
+    on the same netlist without that step, had 7,259 violations after four
+    iterations when it was stopped by a lack of memory.
   - The finish stage, the slack per corner and the equivalence check of the
     routed netlist were not reached. The equivalence step itself proved an
     earlier synthesized netlist of this block equal to its RTL (2,414 s).
-  - Trials with four macros route the 64-word `fakeregfile_64x64`, whose
-    straps keep 0.072 um from its pins, without a violation. Using it doubles
-    the macro count (192 at the layout size). All figures here are from
-    `make pnr`.
+  - The two runs above are `make pnr`. Small trials outside the make
+    targets, with four macros on a test block, routed the 64-word
+    `fakeregfile_64x64`, whose straps keep 0.072 um from its pins, cleanly
+    where the 128-word macro did not. Using it would double the macro count
+    (192 at the layout size), and no layout of the block has been run with it.
 - Timing margins are thin. The layout estimate of synthesis meets 2.5 ns with
   +6 ps (product) and +37 ps (layout size), but a timing with ideal clocks
   and unbuffered wires misses by up to 291 ps (product) and 175 ps (layout
