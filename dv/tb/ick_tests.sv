@@ -464,6 +464,22 @@ class ick_tests;
     return t;
   endfunction
 
+  // Lossy class 0 traffic of ports 8 to 15 at full rate
+  function ick_traffic lossy_flood(bit [15:0] dst, int len_max, int copies);
+    ick_traffic t = new();
+    t.mode       = T_SATURATE;
+    t.src_mask   = 16'hFF00;
+    t.dst_mask   = dst;
+    t.class_mask = 8'h01;
+    t.len_max    = len_max;
+    if (copies > 1) begin
+      t.mcast_prob = 1.0;
+      t.mcast_min  = copies;
+      t.mcast_max  = copies;
+    end
+    return t;
+  endfunction
+
   // Back-to-back frames at 25GbE. Minimum frames whose last one before the
   // pause reaction is a longest packet, or longest packets only.
   function ick_traffic line_rate_source(bit [15:0] src, bit [15:0] dst, bit longest);
@@ -548,17 +564,9 @@ class ick_tests;
       apb.write(R_SHARED_WM, 0);
       apb.write(R_HEADROOM_WM, 0);
       apb.write(R_DESC_WM, 0);
-      begin
-        ick_traffic flood = new();
-        flood.mode       = T_SATURATE;
-        flood.src_mask   = 16'hFF00;
-        flood.class_mask = 8'h01;
-        flood.len_min    = 1;
-        flood.len_max    = 6;
-        env.extra.push_back(flood);
-        env.cycles(6000);
-        env.extra.delete();
-      end
+      env.extra.push_back(lossy_flood(16'hFFFF, 6, 1));
+      env.cycles(6000);
+      env.extra.delete();
       env.drain();
       $display("[lossless] %s after the shared flood: lossless drops %0d, shared watermark %0d, headroom watermark %0d",
                names[longest], model.lossless_drops, model.mark_sh, model.mark_hr);
@@ -569,18 +577,9 @@ class ick_tests;
       apb.write(R_HEADROOM_WM, 0);
       env.traffic = line_rate_source(16'h0003, 16'h000F, longest);
       foreach (env.mac_period[p]) env.mac_period[p] = 40;
-      begin
-        ick_traffic flood = new();
-        flood.mode       = T_SATURATE;
-        flood.src_mask   = 16'hFF00;
-        flood.class_mask = 8'h01;
-        flood.mcast_prob = 1.0;
-        flood.mcast_min  = 16;
-        flood.mcast_max  = 16;
-        env.extra.push_back(flood);
-        env.cycles(6000);
-        env.extra.delete();
-      end
+      env.extra.push_back(lossy_flood(16'hFFFF, 1, 16));
+      env.cycles(6000);
+      env.extra.delete();
       env.drain();
       $display("[lossless] %s after the multicast flood: lossless drops %0d, descriptor watermark %0d of %0d, headroom watermark %0d",
                names[longest], model.lossless_drops, model.mark_desc, env.sizes.usable_descs, model.mark_hr);
@@ -613,16 +612,9 @@ class ick_tests;
   // them back, and their wait adds to the pause response.
   task lossless_lane_wait();
     int peak;
-    ick_traffic flood = new();
+    ick_traffic flood = lossy_flood(16'hFFF0, 1, 12);
     start_held();
     lossless_setup(2, 2 * (headroom_cells(PAUSE_D) - MAX_LEN + 1));
-    flood.mode       = T_SATURATE;
-    flood.src_mask   = 16'hFF00;
-    flood.dst_mask   = 16'hFFF0;
-    flood.class_mask = 8'h01;
-    flood.mcast_prob = 1.0;
-    flood.mcast_min  = 12;
-    flood.mcast_max  = 12;
     env.extra.push_back(flood);
     held_episode("lane wait", line_rate_source(16'h0003, 16'h000F, 0), peak, 16'h000F);
     env.extra.delete();
@@ -1597,14 +1589,8 @@ class ick_tests;
     // queues of ports 4 to 7 under their minimums, so these admit without
     // shared room.
     begin
-      ick_traffic flood = new();
       ick_traffic light = new();
-      flood.mode       = T_SATURATE;
-      flood.src_mask   = 16'hFF00;
-      flood.dst_mask   = 16'hFF00;
-      flood.class_mask = 8'h01;
-      flood.len_max    = 4;
-      env.extra.push_back(flood);
+      env.extra.push_back(lossy_flood(16'hFF00, 4, 1));
       light.mode       = T_BERNOULLI;
       light.load       = 0.05;
       light.src_mask   = 16'h00F0;
