@@ -98,9 +98,7 @@ unless a test sets the product size.
 | Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 648,513 cells, 123,021 flops, 295,582 um2 with 740 register-file macros (203,639 um2), +6 ps by the layout estimate | `make synth` |
 | Synthesis, layout size | timing met | 544,177 cells, 108,068 flops, 104,138 um2 with 96 macros (26,418 um2), +37 ps by the layout estimate | `make synth` |
 | Layout, 4,096 cells, all 128 queues | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | not closed: routing stopped with 14,551 (first run) and 31,551 (second run) violations at the macro pins, and the figures per corner were not reached (see the known issues) | `make pnr` |
-| Gate-level test of the synthesized layout-size netlist | passes from X with every control output known after reset | `smoke` passes | `make pnr` (`STEPS=gates`) |
 | Gate-level test of the synthesized layout-size netlist, from X | the first top-level test passes, every control output known after reset | `smoke` passes over 1,880 cycles, with every control output known after reset | `make pnr` (gate-level step) |
-
 
 ## Known issues
 
