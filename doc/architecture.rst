@@ -98,6 +98,13 @@ Every accepted packet holds a credit for a slot in its lane's 16-entry record
 FIFO until it is dropped or its record leaves the FIFO. Enqueue ready is the
 presence of a credit, so the pipeline never stalls after the accept stage.
 
+While any priority is lossless, the snapshot stage marks a lossy packet whose
+lane has 8 or more credits taken. The prepare stage then sets the packet's
+descriptor need above any free count, so the decide stage drops it with cause
+DESC and its loop gains no logic. Lossy packets can then take at most 11
+credits of a lane, which keeps ready high for the lossless packets behind
+them.
+
 2.3 Grant engines
 -----------------
 

@@ -14,10 +14,11 @@ its unit was written.
 Cases C5 to C9 and V1 to V3 come from a reading of the finished RTL,
 testbench and documents, and from the layout and the whole-block proof. C5
 changed the specification's headroom figures and the testbench, C6 the reset
-distribution in the RTL and the constraints, and C8 the RAM wrapper and the
-layout settings. C7 and C9 are open, and C8 only in part. Rows V1 to V3 are
-gaps in verification and changed no RTL. The table gives the failing case,
-its severity, the fix and the test or run that covers it.
+distribution in the RTL and the constraints, C7 the admission of lossy packets
+at a busy enqueue lane, and C8 the RAM wrapper and the layout settings. C9 is
+open, and C8 only in part. Rows V1 to V3 are gaps in verification and changed
+no RTL. The table gives the failing case, its severity, the fix and the test
+or run that covers it.
 
 .. table:: Review findings
 
@@ -89,12 +90,12 @@ its severity, the fix and the test or run that covers it.
                    the other units ignores a credit returned in    masked by the copies, and a credit returned
                    the first cycle after the reset, and the port   while the egress leaves reset is held until
                    loses it for good.                              it can be counted.
-   C7    major     Lossy 12-copy packets ahead of lossless         None in the RTL yet. Section 8.2 states that a  lossless_lane_wait
-                   descriptors at both enqueue lanes hold them     wait at the lanes adds to D, and the test
-                   back while ready is low. The lossless port      stays in the suite as a known failure.
-                   starts frames for longer than D after the
-                   block saw its cells, and its longest packet
-                   exceeds a headroom of 130 cells.
+   C7    major     Lossy 12-copy packets ahead of lossless         While a priority is lossless, a lossy packet    lossless_lane_wait,
+                   descriptors at both enqueue lanes hold them     that finds 8 of its lane's 16 record slots      lane_yield (admission unit)
+                   back while ready is low. The lossless port      held is dropped with cause DESC, so lossy
+                   starts frames for longer than D after the       packets never lower enqueue ready. The
+                   block saw its cells, and its longest packet     headroom of 130 cells for D = 1000 holds,
+                   exceeds a headroom of 130 cells.                with a peak of 128 cells per group.
    C8    major     Each register-file macro has 210 M4 pins on     Narrow entries share macro words (96 macros at  make pnr
                    one short edge, and its own M4 supply straps    the layout size), the write side is registered
                    end 0.024 um from some of them. With 180        once per 16 macros, and the platform's 10 um

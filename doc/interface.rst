@@ -200,13 +200,33 @@ driven from a register except ``s_apb_prdata``, ``s_apb_pready`` and
 A descriptor is accepted in a cycle where ``s_enq_valid`` and ``s_enq_ready``
 of its lane are both high. ``s_enq_ready`` never depends on ``s_enq_valid``
 in the same cycle. While valid is high and ready is low the descriptor must
-be held stable. Ready falls only to keep the grant engines' record buffers
-from overflowing and during reset and initialization. The record buffers fill
-when grants are held back by the grant streams, or when completed packets
-need more than the two queue appends per cycle that the block makes (a packet
-admitted at ``j`` ports needs ``j`` appends), so a stream of 16-copy packets
-is accepted at one packet per 8 cycles. With one-cell packets
-and both grant streams always ready, both lanes stay ready on every cycle.
+be held stable.
+
+Each lane has 16 record slots in the grant engine's record buffer. A packet
+holds a slot of its lane from its handshake until it is dropped or its first
+cell is offered for a grant. A packet accepted in cycle ``t`` and admitted
+nowhere frees its slot from cycle ``t + 5``. An admitted packet frees it from
+the cycle after the first cycle in which ``m_grant_valid`` presents its first
+cell. Outside reset and initialization, ``s_enq_ready`` is high in a cycle
+exactly when fewer than 16 slots of the lane are held in that cycle, a
+handshake of the cycle before included.
+
+The slots fill when grants are held back by the grant streams, or when
+completed packets need more than the two queue appends per cycle that the
+block makes (a packet admitted at ``j`` ports needs ``j`` appends), so a
+stream of 16-copy packets is accepted at one packet per 8 cycles. With
+one-cell packets and both grant streams always ready, both lanes stay ready
+on every cycle.
+
+While ``LOSSLESS`` is not zero in the configuration set of a packet (section
+9.3), a lossy packet accepted in cycle ``t`` finds its lane busy when 8 or
+more slots of the lane, its own included, are held in cycle ``t + 1``. It is
+then dropped with cause DESC (section 5.3). Lossy packets alone then hold at
+most 11 slots of a lane, 7 admitted and 4 still being decided, so they never
+lower ``s_enq_ready``, and a lossless descriptor waits at a lane only while
+lossless packets hold it. A lossy stream that needs more appends or grants
+than the block makes is admitted at the rates above, and the rest of it is
+dropped.
 
 When both lanes accept in one cycle, the lane 0 packet is older: it is
 decided first and takes the lower arrival sequence number in every queue the
@@ -309,7 +329,8 @@ its bitmap with its cause.
    Step   Cause       Fails when
    =====  ==========  ====================================================================
    1      BUFFER      ``BUF + n > NUM_CELLS``
-   2      DESC        lossy: ``USABLE_DESCS - DESC - DESC_RESERVE < k``;
+   2      DESC        lossy: ``USABLE_DESCS - DESC - DESC_RESERVE < k``, or its
+                      lane is busy (section 4.2);
                       lossless: ``USABLE_DESCS - DESC < k``
    3      INGRESS     lossy only: ``GS[g] + n > GROUP_LIMIT[r]``
    3      HEADROOM    lossless only: no charge is possible (section 5.5)
@@ -449,11 +470,13 @@ while the cell counts are still low.
 
 The headroom limit of a lossless priority covers the cells that one ingress
 port can still deliver after its pause state is set. These are the frames it
-starts during the pause response delay of ``D`` cycles and the internal delay
-from decision to ``m_pause`` (8 cycles), plus one packet of the longest
-length. A minimum frame of 64 bytes occupies 84 bytes on the wire with its
-preamble and inter-frame gap, which at 25 Gb/s takes 26.88 ns, or 10.752
-cycles of the 400 MHz core clock. Each frame takes at least one cell, so
+starts during the pause response delay of ``D`` cycles and 8 cycles more,
+plus one packet of the longest length. The 8 cycles cover the 5 cycles from
+the handshake of a descriptor to ``m_pause`` and up to 3 cycles from the
+start of its frame to that handshake. A minimum frame of 64 bytes occupies
+84 bytes on the wire with its preamble and inter-frame gap, which at 25 Gb/s
+takes 26.88 ns, or 10.752 cycles of the 400 MHz core clock. Each frame takes
+at least one cell, so
 
 ``HEADROOM_LIMIT = ceil((D + 8) / 10.752) + MAX_PKT_CELLS``
 
@@ -463,9 +486,10 @@ paused at once. ``DESC_XOFF_MARGIN`` must be at least the copies that all
 those groups can still deliver, which is ``(ceil((D + 8) / 10.752) + 1) x
 NUM_PORTS`` per group (1,520 for ``D = 1000``).
 
-The sizing assumes that a lossless descriptor is accepted as it arrives. A
-descriptor that waits at an enqueue lane while ``s_enq_ready`` is low adds
-its wait to ``D``.
+Lossy packets never hold a lane while a priority is lossless (section 4.2),
+so behind lossy traffic a lossless descriptor waits only one cycle for each
+descriptor queued ahead of it at the lane. A wait longer than the 3 cycles,
+such as behind lossless packets that hold the lane, adds to ``D``.
 
 9. Registers
 ============

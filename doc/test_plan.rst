@@ -101,9 +101,10 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
    lossless_headroom_short   1         The minimum-frame sender with credits held against a limit   8.2           Passes
                                        of 111 cells, sized for a 500 MHz clock: HEADROOM drops in
                                        the model and in the drop counters
-   lossless_lane_wait        1         The minimum-frame sender with the credits of its ports       8.2           Known failure
-                                       held, behind lossy 12-copy packets at both enqueue lanes:
-                                       no lossless drop
+   lossless_lane_wait        1         The minimum-frame sender with the credits of its ports       4.2, 8.2      Passes
+                                       held, beside lossy 12-copy packets at both enqueue lanes:
+                                       lossy packets dropped at the busy lanes, no lossless drop
+                                       and a headroom peak within 130 cells
    multicast_sweep           1, 2      Fan-out 2, 5 and 16 at three multicast shares, with random   4.5, 7        Passes
                                        grant ready and lane gaps
    grant_continuity          1         No gap between the grants of a lane while pointers are       4.4           Known failure
@@ -183,7 +184,7 @@ beside its checks on what followed. Cycles of a release are counted from the
 cycle ``d`` in which the last copy of the cell was dequeued, as in section 7
 of the Interface Specification.
 
-Four known failures remain. In ``grant_continuity`` a lane leaves gaps
+Two known failures remain. In ``grant_continuity`` a lane leaves gaps
 between the grants of admitted packets while many pointers are free. Every
 gap was traced to a completed packet waiting for its queue appends, which
 section 4.4 allows, but the test still checks for no gap at all and stays in
@@ -201,13 +202,6 @@ level. The buffer check of section 5.3 counts every admitted cell in ``BUF``
 before its grant, so the free pointers never fall below the admitted cells
 that wait for one, and two lanes with a cell due always see two. The meeting
 is reached only in the free-cell unit test ``last_cell``.
-
-``lossless_lane_wait`` fails because the headroom of section 8.2 of the
-Interface Specification assumes that a lossless descriptor is accepted as it
-arrives. Lossy 12-copy packets ahead of it at both enqueue lanes hold it back,
-so the sender starts more frames before it reacts to pause. Each group
-reaches 97 headroom cells before its longest packet, which then exceeds the
-limit of 130 cells, and 2 lossless packets are dropped (``make test``).
 
 In ``dt_dwrr`` the longest packet ``L`` is 4 cells. A packet is admitted only
 while ``Q + n`` is within the threshold, and its own charge lowers the
@@ -243,6 +237,7 @@ product or layout size.
    admission      desc_reserve         1      DESC drops against the reserve                      5.3           Passes
    admission      headroom             1      Shared, headroom and HEADROOM drop order            5.5           Passes
    admission      xon_release          1      XOFF and XON on every cause                         8.1           Passes
+   admission      lane_yield           1      Lossy DESC drops at a lane with 8 slots held        4.2, 5.3      Passes
    admission      always_ready         1      Ready held high with free record room               4.2           Passes
    admission      commit_boundary      1      No packet mixes two configuration sets              9.3           Passes
    admission      reset_mid_traffic    1      Reset in the middle of decisions                    3.2           Passes
@@ -373,6 +368,7 @@ Specification that names each event.
    pause_off_group              Pause released after a raise on the group count                     8.1
    pause_off_shared             Pause released after a raise on the shared-pool margin              8.1
    pause_off_desc               Pause released after a raise on the descriptor margin               8.1
+   lossy_lane_yield             A lossy packet dropped because its lane is busy                     4.2, 5.3
    commit_refused               A commit refused by its fit check                                   9.2
    core_reset_mid_traffic       Core reset alone with packets in flight                             3.2
    enq_first_ready_cycle        A descriptor accepted in the first ready cycle after a core reset   3.2

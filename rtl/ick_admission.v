@@ -87,6 +87,7 @@ module ick_admission #(
   localparam DYN_W = COUNT_W + 10;
   localparam NEED_W = DCOUNT_W + 1;
   localparam RECORD_SLOTS = 16;
+  localparam LOSSY_SLOTS = 8;
   localparam SLOT_W = 5;
 
   genvar lane;
@@ -107,6 +108,7 @@ module ick_admission #(
   // Accept stage
   // ===========================================================================
   reg  [          L-1:0] ready_reg;
+  reg  [   L*SLOT_W-1:0] slots_used_reg;
   wire [          L-1:0] accept = s_enq_valid & s_enq_ready;
 
   reg  [          L-1:0] acc_valid_reg;
@@ -146,6 +148,7 @@ module ick_admission #(
   reg [L-1:0] snap_valid_reg;
   reg [L-1:0] snap_ok_reg;
   reg [L-1:0] snap_lossless_reg;
+  reg [L-1:0] snap_yield_reg;
   reg [L*TAG_W-1:0] snap_tag_reg;
   reg [L*LEN_W-1:0] snap_length_reg;
   reg [L*NUM_PORTS-1:0] snap_dest_reg;
@@ -175,9 +178,16 @@ module ick_admission #(
       wire valid_desc = (length != {LEN_W{1'b0}}) && (length <= MAX_PKT_CELLS) &&
           (dest != {NUM_PORTS{1'b0}});
 
+      // While any priority is lossless, a lossy packet that finds half its
+      // lane's record slots taken is dropped, so lossy traffic never lowers
+      // ready and lossless descriptors never wait behind it.
+      wire lane_short = slots_used_reg[lane*SLOT_W+:SLOT_W] >= LOSSY_SLOTS;
+      wire any_lossless = cfg_lossless != {NUM_PRIOS{1'b0}};
+
       always @(posedge clk) begin
         snap_ok_reg[lane] <= valid_desc;
         snap_lossless_reg[lane] <= cfg_lossless[prio];
+        snap_yield_reg[lane] <= lane_short && any_lossless && !cfg_lossless[prio];
         snap_tag_reg[lane*TAG_W+:TAG_W] <= acc_tag_reg[lane*TAG_W+:TAG_W];
         snap_length_reg[lane*LEN_W+:LEN_W] <= length;
         snap_dest_reg[lane*NUM_PORTS+:NUM_PORTS] <= dest;
@@ -269,6 +279,10 @@ module ick_admission #(
         dec_shared_limit_reg[lane*LIMIT_W+:LIMIT_W] <= shared_size - length;
         dec_buffer_limit_reg[lane*LIMIT_W+:LIMIT_W] <= NUM_CELLS[LIMIT_W-1:0] - length;
         dec_desc_need_reg[lane*NEED_W+:NEED_W] <= reserve + dest_count;
+
+        // A need above any free count fails the descriptor check, so a lossy
+        // packet turned away at a busy lane is dropped with cause DESC
+        if (snap_yield_reg[lane]) dec_desc_need_reg[lane*NEED_W+:NEED_W] <= {NEED_W{1'b1}};
       end
 
       for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
@@ -475,7 +489,6 @@ module ick_admission #(
   // ===========================================================================
   // Every accepted packet holds a slot of its lane's record buffer until it is
   // dropped or its record has left that buffer.
-  reg [L*SLOT_W-1:0] slots_used_reg;
   reg [L*SLOT_W-1:0] slots_used_next;
   reg [L-1:0] ready_next;
 

@@ -70,7 +70,7 @@ class ick_cover;
         "mcast_release_regrant", "last_pointer_both_lanes", "lowered_threshold_above",
         "xon_with_dequeue", "reset_all_queues_busy", "same_cell_both_lanes",
         "pause_on_group", "pause_on_shared", "pause_on_desc",
-        "pause_off_group", "pause_off_shared", "pause_off_desc",
+        "pause_off_group", "pause_off_shared", "pause_off_desc", "lossy_lane_yield",
         "commit_refused", "core_reset_mid_traffic", "enq_first_ready_cycle",
         "apb_reset_mid_traffic", "apb_first_cycle_access"};
     foreach (fixed[i]) begin
@@ -144,6 +144,7 @@ typedef struct {
 } ick_delta_t;
 
 class ick_tm_model;
+  localparam int LOSSY_SLOTS = 8;
 
   ick_sizes    sizes;
   ick_cfg      shadow;
@@ -226,6 +227,10 @@ class ick_tm_model;
   // ---------------------------------------------------------------------------
   ick_pkt    awaited          [2][$];
   ick_pkt    to_grant         [2][$];
+  int        lane_slots       [2];
+  longint    slot_drops       [2][$];
+  bit        grant_held       [2];
+  longint    lossy_yields;
   bit        grant_fired      [2];
   ick_pkt    queue            [NQ][$];
   ick_pkt    cell_pkt         [int];
@@ -308,6 +313,9 @@ class ick_tm_model;
       awaited[i].delete();
       to_grant[i].delete();
       grant_fired[i] = 0;
+      lane_slots[i]  = 0;
+      slot_drops[i].delete();
+      grant_held[i]  = 0;
     end
     foreach (queue[q]) queue[q].delete();
     cell_pkt.delete();
@@ -400,6 +408,7 @@ class ick_tm_model;
     credits_and_dequeues(s);
     grants(s);
     decisions_out(s);
+    record_slots(s);
     accepts(s);
   endfunction
 
@@ -788,19 +797,41 @@ class ick_tm_model;
   endfunction
 
   // ===========================================================================
+  // Record slots, section 4.2
+  // ===========================================================================
+  // Counts the slots in use in the next cycle. A dropped packet accepted in t
+  // frees its slot from t + 5, and an admitted one from the cycle after its
+  // first grant is presented.
+  function void record_slots(ick_sample s);
+    for (int i = 0; i < 2; i++) begin
+      while (slot_drops[i].size() > 0 && slot_drops[i][0] + 4 <= cycle) begin
+        void'(slot_drops[i].pop_front());
+        lane_slots[i]--;
+      end
+      if (s.grant_valid[i] && s.grant_first[i] && !grant_held[i]) lane_slots[i]--;
+      grant_held[i] = s.grant_valid[i] && !s.grant_ready[i];
+      if (lane_slots[i] < 0) fail($sformatf("lane %0d presents more first grants than it holds records", i));
+    end
+  endfunction
+
+  // ===========================================================================
   // Admission, sections 5.2 to 5.6
   // ===========================================================================
   function void accepts(ick_sample s);
     ick_pkt both [2];
     for (int i = 0; i < 2; i++) begin
       ick_pkt packet;
+      bit lane_short;
       if (!(s.enq_valid[i] && s.enq_ready[i])) continue;
       packet = new(s.enq_length[i], s.enq_dest[i], s.enq_class[i], s.enq_src[i], s.enq_prio[i]);
       packet.tag          = s.enq_tag[i];
       packet.lane         = i;
       packet.id           = decisions;
       packet.accept_cycle = cycle;
-      decide(packet);
+      lane_slots[i]++;
+      lane_short = lane_slots[i] >= LOSSY_SLOTS && active.lossless != 0;
+      decide(packet, lane_short);
+      if (packet.admit == 0) slot_drops[i].push_back(cycle);
       if (record) history.push_back(packet);
       awaited[i].push_back(packet);
       if (packet.admit != 0) to_grant[i].push_back(packet);
@@ -815,7 +846,7 @@ class ick_tm_model;
     end
   endfunction
 
-  function void decide(ick_pkt packet);
+  function void decide(ick_pkt packet, bit lane_short = 0);
     int n = packet.len;
     int k = popcount16(packet.dest);
     int r = packet.prio;
@@ -847,6 +878,11 @@ class ick_tm_model;
       drop_all = C_BUFFER;
     else if (!packet.lossless && sizes.usable_descs - counts.desc - active.desc_reserve < k)
       drop_all = C_DESC;
+    else if (!packet.lossless && lane_short) begin
+      drop_all = C_DESC;
+      lossy_yields++;
+      cov.hit("lossy_lane_yield");
+    end
     else if (packet.lossless && sizes.usable_descs - counts.desc < k)
       drop_all = C_DESC;
     else if (!packet.lossless && counts.gs[g] + n > active.group_limit[r])

@@ -608,8 +608,10 @@ class ick_tests;
     finish();
   endtask
 
-  // Lossy 12-copy packets ahead of the lossless descriptors at both lanes hold
-  // them back, and their wait adds to the pause response.
+  // Lossy 12-copy packets share both lanes with the lossless senders. While a
+  // priority is lossless they are dropped rather than hold a lane, so the
+  // lossless descriptors are not held up behind them and the headroom for D
+  // holds.
   task lossless_lane_wait();
     int peak;
     ick_traffic flood = lossy_flood(16'hFFF0, 1, 12);
@@ -620,6 +622,8 @@ class ick_tests;
     env.extra.delete();
     read_lossless_drops();
     check(model.lossless_drops == 0, $sformatf("%0d lossless packets dropped behind the multicast flood", model.lossless_drops));
+    check(peak <= headroom_cells(PAUSE_D), $sformatf("headroom peak %0d cells", peak));
+    corner_seen("lossless_lane_wait", "lossy packets dropped at a lane holding half its record slots", model.lossy_yields);
     finish();
   endtask
 
@@ -1503,10 +1507,13 @@ class ick_tests;
     apb.write(R_LOSSLESS, 8'h02);
     apb.write(R_DESC_RESERVE, 64);
     env.commit();
-    repeat (env.sizes.usable_descs / NP + 64) env.send(pkt(1, 16'hFFFF, 0, 0, 0), 0);
+    // Sent one at a time, because a lossy packet that finds half its lane's
+    // record slots taken is dropped with cause DESC too
+    repeat (env.sizes.usable_descs / NP + 64) send_wait(pkt(1, 16'hFFFF, 0, 0, 0), 0);
     idle_wait();
     repeat (2) env.send(pkt(1, 16'hFFFF, 1, 1, 1), 1);
     idle_wait();
+    check(model.lossy_yields == 0, "lossy packets dropped at a busy lane");
     check(drops(0, C_DESC) > 0, "the lossy flood never reached the reserve");
     check(model.lossless_drops == 0, "lossless packets dropped");
     corner_seen("review_lane_skew", "lossless packets admitted on the reserve", model.desc_reserve_saves);
@@ -1605,9 +1612,17 @@ class ick_tests;
     foreach (env.mac_period[p]) env.mac_period[p] = 30;
     env.cycles(8000);
 
-    // A lossless packet meets a full pool only now and then, so the run goes
-    // on until one has been charged to headroom.
-    for (int round = 0; round < 6 && model.headroom_charges == 0; round++) env.cycles(4000);
+    // A lossless packet meets a full pool only in the pause response after the
+    // pool fills, and only while its on-off source is on. The flood holds
+    // pause for good, so each further round stops it until the groups resume
+    // and then fills the pool again.
+    for (int round = 0; round < 6 && model.headroom_charges == 0; round++) begin
+      int waited = 0;
+      env.extra[0].mode = T_OFF;
+      while (env.vif.pause != 0 && waited++ < 20000) env.cycles(1);
+      env.extra[0].mode = T_SATURATE;
+      env.cycles(4000);
+    end
     $display("[review_commit_headroom] lossless drops %0d, headroom watermark %0d", model.lossless_drops, model.mark_hr);
     check(model.lossless_drops == 0, "lossless packets dropped");
     corner_seen("review_commit_headroom", "lossy admissions on a queue minimum without shared room", model.min_admit_no_room);

@@ -10,6 +10,7 @@ module tb_admission #(
   localparam int L = `ICK_LANES;
   localparam int USABLE_DESCS = 2 * DESC_PER_POOL - 4 * NUM_QUEUES;
   localparam int RECORD_SLOTS = 16;
+  localparam int LOSSY_SLOTS = 8;
   localparam int PKT_TABLE = 65536;
   localparam int WATCHDOG = 400000;
 
@@ -267,6 +268,7 @@ module tb_admission #(
     // snapshot
     bit valid_desc;
     bit lossless;
+    bit lane_short;
     int policy[NUM_PORTS];
     int alpha[NUM_PORTS];
     int min_v[NUM_PORTS];
@@ -319,9 +321,13 @@ module tb_admission #(
   int next_pkt_id;
   int pending_copies;
 
-  // Record buffer model of the grant engines
+  // Record buffer model of the grant engines and the slots of section 4.2
   int record_due[L][$];
   int record_delay_max;
+  bit hold_records;
+  int slots_used[L];
+  int slot_drops[L][$];
+  int lossy_yields;
 
   // Knobs
   int cycle;
@@ -419,6 +425,8 @@ module tb_admission #(
       dec_expect[i].delete();
       rec_expect[i].delete();
       record_due[i].delete();
+      slots_used[i] = 0;
+      slot_drops[i].delete();
     end
     pending_copies = 0;
   endfunction
@@ -429,6 +437,7 @@ module tb_admission #(
   function automatic void take_snapshot(packet p);
     p.valid_desc = (p.length >= 1) && (p.length <= MAX_PKT_CELLS) && (p.dest[NUM_PORTS-1:0] != 0);
     p.lossless   = lossless_cfg[p.prio];
+    p.lane_short = (slots_used[p.lane] >= LOSSY_SLOTS) && (cfg_lossless != 0);
     for (int port = 0; port < NUM_PORTS; port++) begin
       int q = port * NUM_CLASSES + p.egress_class;
       p.policy[port] = policy_cfg[q];
@@ -464,6 +473,9 @@ module tb_admission #(
       packet_cause = `ICK_CAUSE_BUFFER;
     end else if (!p.lossless && (USABLE_DESCS - desc_used - p.reserve < k)) begin
       packet_cause = `ICK_CAUSE_DESC;
+    end else if (!p.lossless && p.lane_short) begin
+      packet_cause = `ICK_CAUSE_DESC;
+      lossy_yields++;
     end else if (p.lossless && (USABLE_DESCS - desc_used < k)) begin
       packet_cause = `ICK_CAUSE_DESC;
     end else if (!p.lossless && (group_shared[g] + n > p.group_limit)) begin
@@ -917,7 +929,7 @@ module tb_admission #(
 
   function automatic void drive_credit();
     for (int i = 0; i < L; i++) begin
-      if ((record_due[i].size() > 0) && (record_due[i][0] <= cycle + 1)) begin
+      if (!hold_records && (record_due[i].size() > 0) && (record_due[i][0] <= cycle + 1)) begin
         void'(record_due[i].pop_front());
         rec_credit[i] <= 1'b1;
       end else begin
@@ -993,6 +1005,7 @@ module tb_admission #(
         foreach (pipe[k]) begin
           if ((pipe[k].accept_cycle == cycle - 3) && (pipe[k].lane == i)) begin
             model_decide(pipe[k]);
+            if (pipe[k].copies == 0) slot_drops[i].push_back(cycle + 1);
             dec_expect[i].push_back(pipe[k]);
             rec_expect[i].push_back(pipe[k]);
             decided_now[i] = pipe[k];
@@ -1003,6 +1016,18 @@ module tb_admission #(
         count_collision(decided_now[0], decided_now[1]);
     end
     while ((pipe.size() > 0) && (pipe[0].accept_cycle <= cycle - 3)) void'(pipe.pop_front());
+
+    // Slots held in the next cycle: accepts, drops from the cycle after their
+    // decision, records as they leave the buffer
+    for (int i = 0; i < L; i++) begin
+      if (init_done && (init_count > 1) && (s_enq_ready[i] !== (slots_used[i] < RECORD_SLOTS)))
+        fail($sformatf("lane %0d: s_enq_ready %0b with %0d slots held", i, s_enq_ready[i], slots_used[i]));
+      slots_used[i] += int'(s_enq_valid[i] && s_enq_ready[i]) - int'(rec_credit[i]);
+      while ((slot_drops[i].size() > 0) && (slot_drops[i][0] == cycle)) begin
+        void'(slot_drops[i].pop_front());
+        slots_used[i]--;
+      end
+    end
 
     // Releases of this cycle
     for (int i = 0; i < L; i++) begin
@@ -1423,6 +1448,38 @@ module tb_admission #(
     run(2);
   endtask
 
+  // Lossy packets at a lane whose records are held
+  task automatic test_lane_yield();
+    // no lossless priority: every packet waits for its slot
+    hold_records = 1;
+    for (int i = 0; i < 10; i++) send(0, 1, 1, 0, 0, 0, 1, `ICK_CAUSE_ADMIT, 0);
+    drain();
+    hold_records = 0;
+    run(20);
+
+    // priority 6 lossless: the eighth slot and later turn lossy packets away
+    lossless_cfg[6] <= 1;
+    run(2);
+    hold_records = 1;
+    for (int i = 0; i < 7; i++) send(0, 1, 1, 0, 0, 0, 1, `ICK_CAUSE_ADMIT, 0);
+    send(0, 1, 1, 0, 0, 0, 0, `ICK_CAUSE_DESC, 0);
+    send(0, 2, 3, 1, 1, 2, 0, `ICK_CAUSE_DESC, 1);
+    send(0, 1, 1, 0, 0, 6, 1, `ICK_CAUSE_ADMIT, 0);
+    send(0, 0, 1, 0, 0, 0, 0, `ICK_CAUSE_INVALID, 0);
+    send(1, 1, 1, 0, 1, 0, 1, `ICK_CAUSE_ADMIT, 0);
+    drain();
+    if (lossy_yields != 2) fail($sformatf("%0d lossy packets turned away, expected 2", lossy_yields));
+
+    // the records leave and lossy packets are admitted again
+    hold_records = 0;
+    run(20);
+    send(0, 1, 1, 0, 0, 0, 1, `ICK_CAUSE_ADMIT, 0);
+    drain();
+    release_all();
+    lossless_cfg[6] <= 0;
+    run(2);
+  endtask
+
   // ===========================================================================
   // Random configuration
   // ===========================================================================
@@ -1497,6 +1554,8 @@ module tb_admission #(
     port_span = NUM_PORTS;
     prio_span = NUM_PRIOS;
     record_delay_max = 0;
+    hold_records = 0;
+    lossy_yields = 0;
     random_traffic = 0;
     check_always_ready = 0;
     vary_load = 1;
@@ -1527,6 +1586,7 @@ module tb_admission #(
       "desc_reserve": test_desc_reserve();
       "headroom": test_headroom();
       "xon_release": test_xon_release();
+      "lane_yield": test_lane_yield();
       "always_ready": begin
         check_always_ready = 1;
         vary_load = 0;
@@ -1588,6 +1648,7 @@ module tb_admission #(
     $display("lane collisions: queue %0d group %0d headroom %0d, pause changes %0d, not ready %0d",
              queue_collisions, group_collisions, headroom_collisions, pause_changes,
              slots_full_cycles);
+    $display("lossy packets turned away at a busy lane: %0d", lossy_yields);
     if (base_name.substr(0, 5) == "random") begin
       if ((queue_collisions == 0) || (group_collisions == 0) || (pause_changes == 0))
         fail("random traffic missed a lane collision or a pause change");

@@ -86,7 +86,7 @@ unless a test sets the product size.
 | Lane occupancy, random queues with back-to-back same-queue traffic, all 16 ports backlogged | 100% on both enqueue and both dequeue lanes | 100.00% on all four lanes over 3,000 cycles | `make test` (`full_rate`) |
 | Decision latency | exactly 5 cycles | 5 cycles for every request of every top-level test | `make test` (bound checker) |
 | Dynamic-threshold occupancy, M = 640, alpha 1/2, 1, 2 and S = 1, 3, 5 | within 2 cells of alpha*M/(1+alpha*S) | 27 queues within 0.45 cells | `make test` (`dt_occupancy`) |
-| Lossless drops with headroom for a 1,000-cycle pause response | zero | zero with a headroom limit of 130 cells, for senders of minimum frames and of longest packets at the 25GbE wire rate, with credits held (at most 128 headroom cells per group) and beside a lossy flood of the shared pool and a lossy multicast flood. With a limit of 111 cells the minimum-frame sender loses 2 packets. Not met where lossy 12-copy packets hold the lossless descriptors at the enqueue lanes (2 packets lost, see the known issues) | `make test` (`lossless_zero_drop`, `lossless_headroom_short`, `lossless_lane_wait`) |
+| Lossless drops with headroom for a 1,000-cycle pause response | zero | zero with a headroom limit of 130 cells, for senders of minimum frames and of longest packets at the 25GbE wire rate, with credits held (at most 128 headroom cells per group) and beside a lossy flood of the shared pool and a lossy multicast flood. Zero with the same limit beside lossy 12-copy packets at both enqueue lanes, which are dropped at the busy lanes (at most 128 headroom cells per group). With a limit of 111 cells the minimum-frame sender loses 2 packets | `make test` (`lossless_zero_drop`, `lossless_headroom_short`, `lossless_lane_wait`) |
 | 32 queues in 640 cells at load 0.8, alpha 2^-2 to 2^5 | per-queue admits and drops equal to the model | equal, packet by packet and in the drop counters | `make test` (`study_sweep`) |
 | DWRR share, quanta 48:16 | the model's share | 1,493 and 507 cells, as the model | `make test` (`scheduler_dwrr`) |
 | Dynamic thresholds beside DWRR, three overloaded queues of one port, quanta 48:24:12, alpha 1, 1 and 2, M = 640 | mean occupancy within 2 cells of alpha*M/(1+sum of alphas), the model's share, admits and drops equal to the model | 127.47, 128.18 and 257.26 cells against 128, 128 and 256, and 865, 431 and 204 cells sent, as the model (seed 1), admits and drops equal packet by packet and in the drop counters | `make test` (`dt_dwrr`) |
@@ -110,12 +110,13 @@ reason.
   traffic the lanes leave gaps while the queue appends (two per cycle) are
   behind. The specification's section 4.4 allows these gaps. The unicast
   version of the test, which the specification forbids any gap in, passes.
-- `lossless_lane_wait` fails and stays in the suite as a known failure. The
-  headroom of the specification's section 8.2 assumes that lossless
-  descriptors are accepted as they arrive. Behind lossy 12-copy packets at
-  both enqueue lanes they wait, the sender starts more frames before it reacts
-  to pause, and with the lossless ports' credits held 2 packets are dropped at
-  a headroom limit of 130 cells (`make test`).
+- While any priority is lossless, a lossy packet that finds 8 of its lane's
+  16 record slots held is dropped with cause DESC. Lossy traffic beyond the
+  appends and grants that the lanes make is then dropped rather than held
+  back, so lossless descriptors never wait behind it. Lossless packets that
+  need more than those rates can still hold a lane, and such a wait adds to
+  the pause response of the headroom sizing (the specification's section
+  8.2).
 - The layout (`make pnr`) is not closed after two full runs, and this is
   recorded as a miss. Both runs stopped in detailed routing, when the
   violation count no longer fell, with nearly every violation at the pins of
