@@ -220,13 +220,20 @@ on every cycle.
 
 While ``LOSSLESS`` is not zero in the configuration set of a packet (section
 9.3), a lossy packet accepted in cycle ``t`` finds its lane busy when 8 or
-more slots of the lane, its own included, are held in cycle ``t + 1``. It is
-then dropped with cause DESC (section 5.3). Lossy packets alone then hold at
-most 11 slots of a lane, 7 admitted and 4 still being decided, so they never
-lower ``s_enq_ready``, and a lossless descriptor waits at a lane only while
-lossless packets hold it. A lossy stream that needs more appends or grants
-than the block makes is admitted at the rates above, and the rest of it is
-dropped.
+more slots of the lane are held in cycle ``t + 1``. The count includes the
+packet itself and every packet accepted up to cycle ``t``, but not a
+handshake of cycle ``t + 1``. A busy-lane packet is dropped with cause DESC
+(section 5.3). Lossy packets alone then hold at most 11 slots of a lane, 7
+admitted and 4 still being decided, so they never lower ``s_enq_ready``, and
+a lossless descriptor waits at a lane only while lossless packets hold it. A
+lossy stream that needs more appends or grants than the block makes is
+admitted at the rates above, and the rest of it is dropped.
+
+The rule follows the configuration set of each packet. Lossy packets admitted
+before a commit that makes a priority lossless keep their slots, so ready can
+stay low after the commit until one of them frees its slot, and a lossless
+descriptor that waits meanwhile adds that wait to the pause response of
+section 8.2.
 
 When both lanes accept in one cycle, the lane 0 packet is older: it is
 decided first and takes the lower arrival sequence number in every queue the

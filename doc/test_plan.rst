@@ -105,6 +105,24 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
                                        held, beside lossy 12-copy packets at both enqueue lanes:
                                        lossy packets dropped at the busy lanes, no lossless drop
                                        and a headroom peak within 130 cells
+   yield_full_rate           1, 3 P    One-cell lossy unicast on both lanes every cycle to random   4.2, 4.4      Passes
+                                       queues, all ports backlogged, beside a lossless priority
+                                       that carries nothing: five slots of a lane held, no
+                                       busy-lane drop and all four lanes busy on every cycle
+   yield_below_rate          1         Lossy packets paced within the grant and append rates (3 or  4.2, 4.4      Passes
+                                       4 cells, 2 or 4 copies every 4 cycles, 36 cells every 36
+                                       cycles): no busy-lane drop and ready always high
+   yield_over_long           1         Lossy 36-cell packets on both lanes every cycle, alone and   4.2, 5.3,     Passes
+                                       beside one-cell lossless senders: a grant on every cycle     8.2
+                                       while alone, at most 11 slots held by lossy packets alone,
+                                       busy-lane drops as the model decides, ready always high, no
+                                       lossless drop and no lossless descriptor held at its lane
+   yield_over_mcast          1         The same with lossy 16-copy packets, admitted at two queue   4.2, 5.3,     Passes
+                                       appends a cycle                                              8.2
+   yield_commit              1         Commits that make a priority lossless while lossy packets    4.2, 9.3      Passes
+                                       hold all 16 slots of lane 0, and lossy again while its
+                                       grants are held: busy-lane drops only under the lossless
+                                       set, and ready low exactly while 16 slots are held
    multicast_sweep           1, 2      Fan-out 2, 5 and 16 at three multicast shares, with random   4.5, 7        Passes
                                        grant ready and lane gaps
    grant_continuity          1         No gap between the grants of a lane while pointers are       4.4           Known failure

@@ -130,6 +130,11 @@ class ick_tests;
       "review_buffer_full_mcast": review_buffer_full_mcast();
       "review_commit_headroom":   review_commit_headroom();
       "review_desc_pause":        review_desc_pause();
+      "yield_full_rate":          yield_full_rate();
+      "yield_below_rate":         yield_below_rate();
+      "yield_over_long":          yield_over_rate("yield_over_long", 0);
+      "yield_over_mcast":         yield_over_rate("yield_over_mcast", 1);
+      "yield_commit":             yield_commit();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -874,6 +879,7 @@ class ick_tests;
   endtask
 
   `include "ick_tests_dwrr.svh"
+  `include "ick_tests_yield.svh"
 
   // ===========================================================================
   // Corner cases
