@@ -71,6 +71,11 @@ Ingress group ``g`` of ingress port ``s`` and priority ``r`` is
 ``g = s x NUM_CLASSES + r``. Lane ``i`` of a lane-packed port occupies bits
 ``[i x W +: W]``.
 
+``NUM_PORTS``, ``NUM_CLASSES``, ``NUM_CELLS`` and ``DESC_PER_POOL`` must be
+powers of two, and ``DESC_PER_POOL`` must exceed ``2 x NUM_QUEUES`` so that
+``USABLE_DESCS`` is positive. The block does not check these rules at
+elaboration, and it does not work outside them.
+
 3. Clocks, resets and initialization
 ====================================
 
@@ -116,8 +121,9 @@ after the reset.
 After ``rst_n`` rises, the initialization sweep writes the free-pointer
 banks, the descriptor free lists, the reference counts and the drop-counter
 memory. It starts one cycle after ``rst_n`` rises, when the registered
-copies release the units, and ends at most ``NUM_CELLS / 2 + 64`` core cycles
-after ``rst_n`` rises (16,448 at product size, 2,112 at layout size).
+copies release the units, and ends at most ``max(NUM_CELLS, DESC_PER_POOL) / 2
++ 64`` core cycles after ``rst_n`` rises (16,448 at product size, 2,112 at
+layout size).
 ``STATUS.INIT_DONE`` and ``s_enq_ready`` rise when it ends.
 
 3.3 APB reset

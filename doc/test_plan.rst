@@ -193,6 +193,19 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
                                        groups, with 16-copy traffic of minimum frames at line rate
                                        and no lossless drop, raising pause on the descriptor
                                        margin alone
+   small_stress              1, 2, 3   Eight rounds of random unicast and multicast traffic of 1    4 to 11       Passes
+                                       to 36 cells to every port, with random policies, alphas,
+                                       minimums, maximums, pools, lossless priorities, pause
+                                       responses, levels, credits and grant ready, and refused
+                                       commits, drained to NUM_CELLS free cells every second
+                                       round, at the small sizes listed below
+   small_stress_reset        1, 2      The same with a core reset in one round of saturating        3.2, 4 to 11  Passes
+                                       traffic, taken while queues hold cells
+   small_unicast_flood       1         One-cell unicast to every port on both lanes every cycle,    4.2, 6        Passes
+                                       half the ports held until the descriptors or the cells run
+                                       out, then every port released and the block drained
+   small_full_queue          1         Every cell as a one-cell packet of one queue, so that it     6             Known failure
+                                       holds NUM_CELLS packets when its port is released
    cover_closure             1         Every cover point of section 4 hit by the list               Plan 5        Passes
    ========================  ========  ===========================================================  ============  ==============
 
@@ -231,6 +244,50 @@ the port is released, because cells admitted while the port was held stay
 above the lower threshold that later arrivals see until they drain. The
 cells sent are compared exactly with the deficit round robin of the queued
 packets, because every queue stays ready at every pick.
+
+The ``small_`` tests run the whole block at the smallest sizes that the
+16-port testbench allows, where the free lists wrap quickly and the buffer and
+descriptor pool fill often. ``USABLE_DESCS`` must be above zero, so
+``DESC_PER_POOL`` must exceed ``2 x NUM_QUEUES`` (256). The block also needs
+both size parameters to be powers of two (section 2 of the Interface
+Specification), and at 288 descriptors per pool admitted copies are never
+sent. The initialization sweep takes 260 cycles at 512 descriptors per pool,
+within the bound ``max(NUM_CELLS, DESC_PER_POOL) / 2 + 64`` of section 3.2.
+At 512 cells with 512 descriptors per pool ``USABLE_DESCS`` equals
+``NUM_CELLS`` and the descriptors run out together with the cells. The runs
+are listed below with their results, as measured by ``make test``.
+
+.. table:: Small-size runs
+
+   ====================  ====  =====  ===========  ===========================================
+   Test                  Seed  Cells  Descriptors  Result
+                                      per pool
+   ====================  ====  =====  ===========  ===========================================
+   small_stress          1     512    512          Passes, 126,028 cycles
+   small_stress          2     512    512          Passes, 123,852 cycles
+   small_stress          3     1024   512          Passes, 122,827 cycles
+   small_stress_reset    1     512    512          Passes, 145,669 cycles, 124 copies queued
+                                                   at the reset
+   small_stress_reset    2     1024   512          Passes, 142,914 cycles, 120 copies queued
+                                                   at the reset
+   small_unicast_flood   1     512    512          Passes, 2,828 cycles
+   small_full_queue      1     512    512          Known failure, core checker
+   small_unicast_flood   2     256    288          Known failure, copies never sent
+   small_stress          4     256    288          Known failure, copies never sent
+   small_stress          5     64     512          Passes
+   small_stress_reset    3     256    512          Passes
+   ====================  ====  =====  ===========  ===========================================
+
+``small_full_queue`` fails in the bound core checker alone, and the reference
+model accepts every decision and dequeue of the run. The checker numbers the
+packets of a queue with ``CELL_W`` bits, so a queue that holds exactly
+``NUM_CELLS`` packets has its next number equal to its head number, which the
+checker reads as empty. ``a_deq_order_0`` then fails on the first cell sent.
+The case needs at least as many usable descriptors as cells, which the product
+and layout sizes do not have but the whole-block proof at 8 cells does.
+
+The runs at 288 descriptors per pool fail because that size is not a power of
+two, which the block does not reject at elaboration.
 
 3.2 Unit tests
 --------------

@@ -384,7 +384,7 @@ class ick_tm_model;
       if (s.dec_valid || s.grant_valid || s.deq_valid) fail("output valid during initialization");
       if (s.pause != 0) fail("pause during initialization");
       if (s.enq_ready != 0) fail("enqueue ready during initialization");
-      if (cycle - reset_release > sizes.num_cells / 2 + 64)
+      if (cycle - reset_release > sizes.init_bound)
         fail($sformatf("initialization still running %0d cycles after reset", cycle - reset_release));
       count_credits(s.credit, 0);
       return;

@@ -94,6 +94,7 @@ package ick_tb_pkg;
     int count_w;
     int dcount_w;
     int usable_descs;
+    int init_bound;
 
     function new(int num_cells, int desc_per_pool);
       this.num_cells     = num_cells;
@@ -101,6 +102,7 @@ package ick_tb_pkg;
       count_w            = clog2(num_cells) + 1;
       dcount_w           = clog2(2 * desc_per_pool) + 1;
       usable_descs       = 2 * desc_per_pool - 4 * NQ;
+      init_bound         = (num_cells > desc_per_pool ? num_cells : desc_per_pool) / 2 + 64;
     endfunction
   endclass
 

@@ -130,6 +130,10 @@ class ick_tests;
       "review_buffer_full_mcast": review_buffer_full_mcast();
       "review_commit_headroom":   review_commit_headroom();
       "review_desc_pause":        review_desc_pause();
+      "small_stress":             small_stress(0);
+      "small_stress_reset":       small_stress(1);
+      "small_unicast_flood":      small_unicast_flood();
+      "small_full_queue":         small_full_queue();
       "yield_full_rate":          yield_full_rate();
       "yield_below_rate":         yield_below_rate();
       "yield_over_long":          yield_over_rate("yield_over_long", 0);
@@ -879,6 +883,7 @@ class ick_tests;
   endtask
 
   `include "ick_tests_dwrr.svh"
+  `include "ick_tests_small.svh"
   `include "ick_tests_yield.svh"
 
   // ===========================================================================

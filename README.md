@@ -117,6 +117,18 @@ reason.
   need more than those rates can still hold a lane, and such a wait adds to
   the pause response of the headroom sizing (the specification's section
   8.2).
+- `small_full_queue` fails and stays in the suite as a known failure. The
+  bound core checker numbers the packets of a queue with `CELL_W` bits and
+  reads a queue that holds exactly `NUM_CELLS` packets as empty, so it fails
+  queue order on the first cell sent, where the reference model passes. Only
+  sizes with at least as many usable descriptors as cells reach it (512 cells
+  with 512 descriptors per pool, or the 8-cell proof), not the product or
+  layout size.
+- Two `small_` runs with 288 descriptors per pool fail and stay as known
+  failures (`small_stress` seed 4, `small_unicast_flood` seed 2, `make
+  test`). Admitted copies are never sent there. The specification's section 2
+  now requires the size parameters to be powers of two, but the block does not
+  reject other sizes at elaboration.
 - The layout (`make pnr`) is not closed after two full runs, and this is
   recorded as a miss. Both runs stopped in detailed routing, when the
   violation count no longer fell, with nearly every violation at the pins of
