@@ -14,7 +14,7 @@ TEST_RUN       := tools/run_tests
 SYNTH_RUN      := tools/synth
 PNR_RUN        := tools/pnr
 ELAB_RUN       := $(SYNTH) lint --top ick_tm --rules chip --no-latches
-ELAB_MACROS    := --ours syn/models/fakeregfile_128x64.v
+ELAB_MACROS    := --ours syn/models/fakeregfile_64x64.v
 
 # -----------------------------------------------------------------------------
 # Programs that CI calls
