@@ -10,7 +10,7 @@ include tools/tools.mk
 
 RTL_LIST       ?= rtl/ick_tm.f
 LAYOUT_PARAMS  := -GNUM_CELLS=4096 -GDESC_PER_POOL=2048
-MACRO_MODEL    := syn/models/fakeregfile_128x64.v
+MACRO_MODEL    := syn/models/fakeregfile_64x64.v
 CHECKERS       := $(sort $(wildcard dv/checkers/*.sv))
 TESTS          ?=
 UNIT           ?=

@@ -175,8 +175,11 @@ result of a read depends on when the entry was last written, as listed below.
 Read data holds until the next read. Callers forward same-cycle collisions
 themselves. The simulations use a flop array. With ``ICK_USE_MACROS``
 defined (synthesis, lint, elaboration and the gate-level test) every array
-of more than 4,096 bits is tiled from ``fakeregfile_128x64`` macros of
-128 words of 64 bits, each with a per-bit write mask.
+of more than 4,096 bits is tiled from ``fakeregfile_64x64`` macros of
+64 words of 64 bits, each with a per-bit write mask. The platform's 128-word
+register file is not used. Its own M4 supply straps end 0.024 um from some of
+its pins, where ASAP7 asks for 0.072 um, and the router cannot clear these
+spacing faults. The 64-word macro keeps 0.072 um.
 
 An entry of at most 32 bits shares a macro word with others. The number of
 entries in a word is the largest power of two not above 64 divided by the
@@ -192,12 +195,12 @@ sizes.
    Memory                  Entry bits   Entries a word  Macros, 32,768      Macros, 4,096
                                                         cells               cells
    ======================  ===========  ==============  ==================  ==================
-   Cell links              15 / 12      4               4 x 16              4 x 2
-   Reference counts        5 / 5        8               4 x 8               4 x 1
-   Free-pointer pairs      26 / 20      2               4 x 16              4 x 2
-   Descriptor free lists   14 / 11      4               4 x 16              4 x 2
-   Descriptors             64 / 58      1               4 x 128             4 x 16
-   Drop counters           224          1               4                   4
+   Cell links              15 / 12      4               4 x 32              4 x 4
+   Reference counts        5 / 5        8               4 x 16              4 x 2
+   Free-pointer pairs      26 / 20      2               4 x 32              4 x 4
+   Descriptor free lists   14 / 11      4               4 x 32              4 x 4
+   Descriptors             64 / 58      1               4 x 256             4 x 32
+   Drop counters           224          1               8                   8
    ======================  ===========  ==============  ==================  ==================
 
 ``make synth`` counts 740 macros (203,639 um2) at 32,768 cells and 96 macros

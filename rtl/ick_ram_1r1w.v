@@ -18,9 +18,9 @@ module ick_ram_1r1w #(
     output wire [ WIDTH-1:0] rd_data
 );
 
-  localparam MACRO_DEPTH = 128;
+  localparam MACRO_DEPTH = 64;
   localparam MACRO_WIDTH = 64;
-  localparam MACRO_ADDR_W = 7;
+  localparam MACRO_ADDR_W = 6;
   localparam FLOP_BITS = 4096;
   localparam GROUP_MACROS = 16;
 
@@ -140,7 +140,7 @@ module ick_ram_1r1w #(
 
           if (ROW < ROWS) begin : g_row
             for (col = 0; col < COLS; col = col + 1) begin : g_col
-              fakeregfile_128x64 u_macro (
+              fakeregfile_64x64 u_macro (
                   .wclk     (clk),
                   .wen_in   (wr_en_reg[ROW]),
                   .waddr_in (wr_index_reg),

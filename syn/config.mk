@@ -21,8 +21,8 @@ export SDC_FILE            = $(ICK_ROOT)/syn/constraints.sdc
 # -----------------------------------------------------------------------------
 export CORNER           = WC
 export CORNERS          = WC BC
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
@@ -32,9 +32,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 # -----------------------------------------------------------------------------
 # Floorplan, placement and routing
 # -----------------------------------------------------------------------------
-# Standard cells take about three quarters of the area and the register-file
-# macros the rest. Each macro has 210 pins on one short edge, so a 30%
-# utilization leaves room for their halos and escape routes.
+# Standard cells take about two thirds of the area and the register-file
+# macros the rest. Each macro has 208 signal pins along one long edge, so a
+# 30% utilization leaves room for their halos and escape routes.
 export CORE_UTILIZATION  = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
@@ -46,6 +46,10 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 export MACRO_PLACE_HALO  = 10 10
 # Timing repair works on every violating endpoint, not only the worst ones.
 export TNS_END_PERCENT   = 100
+# Hold is repaired before detailed routing only. Repaired to zero, the routed
+# layout missed hold by 17 ps at the fast corner, so hold is over-repaired by
+# 30 ps, which the setup slack of over 200 ps pays for.
+export HOLD_SLACK_MARGIN = 30
 # The router's stock iteration limit. A run ends when its violations are
 # cleared, when their count stops falling, or after 64 iterations.
 export DETAILED_ROUTE_END_ITERATION = 64

@@ -1,19 +1,19 @@
 // =============================================================================
-// fakeregfile_128x64.v : simulation model of the 128x64 register-file macro
+// fakeregfile_64x64.v : simulation model of the 64x64 register-file macro
 // =============================================================================
-module fakeregfile_128x64 (
+module fakeregfile_64x64 (
     input  wire        wclk,
     input  wire        wen_in,
-    input  wire [ 6:0] waddr_in,
+    input  wire [ 5:0] waddr_in,
     input  wire [63:0] wdata_in,
     input  wire [63:0] wmask_in,
     input  wire        rclk,
     input  wire        ren_in,
-    input  wire [ 6:0] raddr_in,
+    input  wire [ 5:0] raddr_in,
     output reg  [63:0] rdata_out
 );
 
-  reg [63:0] mem[0:127];
+  reg [63:0] mem[0:63];
 
   always @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
