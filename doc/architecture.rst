@@ -203,8 +203,8 @@ sizes.
    Drop counters           224          1               8                   8
    ======================  ===========  ==============  ==================  ==================
 
-``make synth`` counts 740 macros (203,639 um2) at 32,768 cells and 96 macros
-(26,418 um2) at 4,096 cells.
+``make synth`` counts 1,480 macros (339,400 um2) at 32,768 cells and 192
+macros (44,030 um2) at 4,096 cells.
 
 The write enable, address, data and mask are registered inside the wrapper,
 so a write reaches the macros one cycle after wr_en. The address, data and
