@@ -15,10 +15,10 @@ Cases C5 to C9 and V1 to V3 come from a reading of the finished RTL,
 testbench and documents, and from the layout and the whole-block proof. C5
 changed the specification's headroom figures and the testbench, C6 the reset
 distribution in the RTL and the constraints, C7 the admission of lossy packets
-at a busy enqueue lane, and C8 the RAM wrapper and the layout settings. C9 is
-open, and C8 only in part. Rows V1 to V3 are gaps in verification and changed
-no RTL. The table gives the failing case, its severity, the fix and the test
-or run that covers it.
+at a busy enqueue lane, C8 the RAM wrapper and the layout settings, and C9
+the queue number of the egress removals. C8 is open in part. Rows V1 to V3
+are gaps in verification and changed no RTL. The table gives the failing
+case, its severity, the fix and the test or run that covers it.
 
 .. table:: Review findings
 
@@ -96,18 +96,27 @@ or run that covers it.
                    starts frames for longer than D after the       packets never lower enqueue ready. The
                    block saw its cells, and its longest packet     headroom of 130 cells for D = 1000 holds,
                    exceeds a headroom of 130 cells.                with a peak of 128 cells per group.
-   C8    major     Each register-file macro has 210 M4 pins on     Narrow entries share macro words (96 macros at  make pnr
-                   one short edge, and its own M4 supply straps    the layout size), the write side is registered
-                   end 0.024 um from some of them. With 180        once per 16 macros, and the platform's 10 um
-                   macros and 2 um halos the router stopped with   halo and 30% utilization are used. Setup after
-                   14,551 violations at those pins, and setup      clock-tree synthesis is +362 ps. The pins
-                   after clock-tree synthesis was only +38.9 ps.   beside the straps still fail, so the layout is
-                                                                   open.
-   C9    critical  The whole-block proof at 8 cells, 2 queues and  None yet. The failing run is kept in the proof  make formal (ick_core order)
-                   8 descriptors per pool, run to the first        as a task that is expected to fail, and every
-                   dequeue, sends the last cell of a queue's       simulation at the layout and product sizes
-                   third packet first, from a descriptor that was  passes the same checker.
-                   never appended.
+   C8    major     Each register-file macro has 210 M4 pins on     Narrow entries share macro words, the write     make pnr
+                   one long edge, and its own M4 supply straps     side is registered once per 16 macros, and the
+                   end 0.024 um from some of them. With 180        platform's 10 um halo and 30% utilization are
+                   macros and 2 um halos the router stopped with   used. The 64-word macro, whose straps keep
+                   14,551 violations at those pins, and setup      0.072 um from its pins, replaces the 128-word
+                   after clock-tree synthesis was only +38.9 ps.   one (192 macros at the layout size). The
+                                                                   layout then routes with no violation and meets
+                                                                   setup at both corners, but misses hold at the
+                                                                   BC corner by 16.9 ps on the macro write
+                                                                   enables. Hold is now repaired with a 30 ps
+                                                                   margin, which no finished layout has checked
+                                                                   yet, so the row stays open.
+   C9    critical  The whole-block proof at 8 cells, 2 queues and  The egress removal arbiter named the queue by   make formal (ick_core order)
+                   8 descriptors per pool, run to the first        placing the port and class bits side by side,
+                   dequeue, sends the last cell of a queue's       which is not p x NUM_CLASSES + c with one
+                   third packet first, from a descriptor that was  class, where CLASS_W is 1. Port 1 removed from
+                   never appended.                                 queue 2, which does not exist. The arbiter and
+                                                                   the ingress group of the admission unit now
+                                                                   compute their numbers as the specification
+                                                                   gives them. The product and layout sizes
+                                                                   (8 classes) were not affected.
    V1    minor     Three overloaded queues of one port share a     Section 10.2 of the specification states how    dt_dwrr
                    level with quanta 48, 24 and 12 under dynamic   thresholds and quanta interact. A test of the
                    thresholds. No test checked that each settles   whole block checks both against the model.

@@ -204,7 +204,7 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
    small_unicast_flood       1         One-cell unicast to every port on both lanes every cycle,    4.2, 6        Passes
                                        half the ports held until the descriptors or the cells run
                                        out, then every port released and the block drained
-   small_full_queue          1         Every cell as a one-cell packet of one queue, so that it     6             Known failure
+   small_full_queue          1         Every cell as a one-cell packet of one queue, so that it     6             Passes
                                        holds NUM_CELLS packets when its port is released
    cover_closure             1         Every cover point of section 4 hit by the list               Plan 5        Passes
    ========================  ========  ===========================================================  ============  ==============
@@ -271,20 +271,18 @@ are listed below with their results, as measured by ``make test``.
    small_stress_reset    2     1024   512          Passes, 142,914 cycles, 120 copies queued
                                                    at the reset
    small_unicast_flood   1     512    512          Passes, 2,828 cycles
-   small_full_queue      1     512    512          Known failure, core checker
+   small_full_queue      1     512    512          Passes
    small_unicast_flood   2     256    288          Known failure, copies never sent
    small_stress          4     256    288          Known failure, copies never sent
    small_stress          5     64     512          Passes
    small_stress_reset    3     256    512          Passes
    ====================  ====  =====  ===========  ===========================================
 
-``small_full_queue`` fails in the bound core checker alone, and the reference
-model accepts every decision and dequeue of the run. The checker numbers the
-packets of a queue with ``CELL_W`` bits, so a queue that holds exactly
-``NUM_CELLS`` packets has its next number equal to its head number, which the
-checker reads as empty. ``a_deq_order_0`` then fails on the first cell sent.
-The case needs at least as many usable descriptors as cells, which the product
-and layout sizes do not have but the whole-block proof at 8 cells does.
+``small_full_queue`` fills one queue with ``NUM_CELLS`` packets. The bound
+core checker numbers the packets of a queue with ``CELL_W + 1`` bits, so a
+queue that holds exactly ``NUM_CELLS`` packets is not read as empty. The case
+needs at least as many usable descriptors as cells, which the product and
+layout sizes do not have but the whole-block proof at 8 cells does.
 
 The runs at 288 descriptors per pool fail because that size is not a power of
 two, which the block does not reject at elaboration.

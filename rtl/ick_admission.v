@@ -89,6 +89,7 @@ module ick_admission #(
   localparam RECORD_SLOTS = 16;
   localparam LOSSY_SLOTS = 8;
   localparam SLOT_W = 5;
+  localparam [GROUP_W-1:0] GROUPS_PER_PORT = NUM_PRIOS[GROUP_W-1:0];
 
   genvar lane;
   genvar port;
@@ -175,6 +176,11 @@ module ick_admission #(
       wire [NUM_PORTS-1:0] dest = acc_dest_reg[lane*NUM_PORTS+:NUM_PORTS];
       wire [CLASS_W-1:0] egress_class = acc_class_reg[lane*CLASS_W+:CLASS_W];
       wire [PRIO_W-1:0] prio = acc_src_prio_reg[lane*PRIO_W+:PRIO_W];
+
+      // Group s x NUM_PRIOS + r, which is not {s, r} when there is one priority
+      wire [GROUP_W-1:0] group =
+          {{(GROUP_W - PORT_W) {1'b0}}, acc_src_port_reg[lane*PORT_W+:PORT_W]} * GROUPS_PER_PORT +
+          {{(GROUP_W - PRIO_W) {1'b0}}, prio};
       wire valid_desc = (length != {LEN_W{1'b0}}) && (length <= MAX_PKT_CELLS) &&
           (dest != {NUM_PORTS{1'b0}});
 
@@ -192,7 +198,7 @@ module ick_admission #(
         snap_length_reg[lane*LEN_W+:LEN_W] <= length;
         snap_dest_reg[lane*NUM_PORTS+:NUM_PORTS] <= dest;
         snap_class_reg[lane*CLASS_W+:CLASS_W] <= egress_class;
-        snap_group_reg[lane*GROUP_W+:GROUP_W] <= {acc_src_port_reg[lane*PORT_W+:PORT_W], prio};
+        snap_group_reg[lane*GROUP_W+:GROUP_W] <= group;
         snap_shared_size_reg[lane*COUNT_W+:COUNT_W] <= cfg_shared_size;
         snap_desc_reserve_reg[lane*DCOUNT_W+:DCOUNT_W] <= cfg_desc_reserve;
       end

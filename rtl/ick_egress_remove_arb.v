@@ -78,7 +78,20 @@ module ick_egress_remove_arb #(
   // ===========================================================================
   // Removal lanes and descriptor return routing
   // ===========================================================================
+  localparam [QUEUE_W-1:0] CLASSES = NUM_CLASSES[QUEUE_W-1:0];
+
+  // Queue p x NUM_CLASSES + c, which is not {p, c} when there is one class
+  function automatic [QUEUE_W-1:0] queue_of;
+    input [PORT_W-1:0] port_index;
+    input [CLASS_W-1:0] class_index;
+    begin
+      queue_of = {{(QUEUE_W - PORT_W) {1'b0}}, port_index} * CLASSES +
+          {{(QUEUE_W - CLASS_W) {1'b0}}, class_index};
+    end
+  endfunction
+
   reg [    LANES-1:0] rm_valid_reg;
+  reg [   PORT_W-1:0] rm_port_reg    [0:LANES-1];
   reg [  QUEUE_W-1:0] rm_queue_reg   [0:LANES-1];
   reg [NUM_PORTS-1:0] desc_valid_reg;
   reg [NUM_PORTS-1:0] desc_lane_reg;
@@ -96,16 +109,18 @@ module ick_egress_remove_arb #(
 
       for (port = 0; port < NUM_PORTS; port = port + 1) begin
         desc_valid_reg[port] <=
-            (rm_valid_reg[0] && (rm_queue_reg[0][QUEUE_W-1:CLASS_W] == port[PORT_W-1:0])) ||
-            (rm_valid_reg[1] && (rm_queue_reg[1][QUEUE_W-1:CLASS_W] == port[PORT_W-1:0]));
-        desc_lane_reg[port] <= rm_valid_reg[1] && (rm_queue_reg[1][QUEUE_W-1:CLASS_W] == port[PORT_W-1:0]);
+            (rm_valid_reg[0] && (rm_port_reg[0] == port[PORT_W-1:0])) ||
+            (rm_valid_reg[1] && (rm_port_reg[1] == port[PORT_W-1:0]));
+        desc_lane_reg[port] <= rm_valid_reg[1] && (rm_port_reg[1] == port[PORT_W-1:0]);
       end
     end
   end
 
   always @(posedge clk) begin
-    rm_queue_reg[0] <= {first_port, first_class};
-    rm_queue_reg[1] <= {second_port, second_class};
+    rm_port_reg[0]  <= first_port;
+    rm_port_reg[1]  <= second_port;
+    rm_queue_reg[0] <= queue_of(first_port, first_class);
+    rm_queue_reg[1] <= queue_of(second_port, second_class);
   end
 
   assign rm_valid   = rm_valid_reg;

@@ -36,12 +36,14 @@ module ick_core_checker #(
   // Model sizes
   // ---------------------------------------------------------------------------
   // Admitted cells not yet released never exceed NUM_CELLS (a_cells_admitted),
-  // so a queue holds at most NUM_CELLS packets and CELL_W bits of arrival
-  // order tell them apart. Each packet waiting for grants owes at least one
-  // cell, which bounds the lane lists to NUM_CELLS entries as well.
+  // so a queue holds at most NUM_CELLS packets and the low CELL_W bits of an
+  // arrival number tell them apart. The number carries one bit more, because
+  // a queue holding exactly NUM_CELLS packets would otherwise look empty.
+  // Each packet waiting for grants owes at least one cell, which bounds the
+  // lane lists to NUM_CELLS entries as well.
   localparam L       = `ICK_LANES;
-  localparam ORDER_W = CELL_W;
-  localparam ORDERS  = 1 << ORDER_W;
+  localparam ORDER_W = CELL_W + 1;
+  localparam ORDERS  = NUM_CELLS;
   localparam DEPTH   = NUM_CELLS;
   localparam OWED_W  = COUNT_W + 1;
   localparam WAIT_W  = 16;
@@ -221,7 +223,7 @@ module ick_core_checker #(
       deq_in_order[i] = (cell_order[pointer*NUM_PORTS+p] == head_order[queue]) &&
                         (cell_index[pointer] == head_index[queue]);
       deq_whole[i] = (head_order[queue] != next_order[queue]) &&
-                     complete[queue*ORDERS+head_order[queue]];
+                     complete[queue*ORDERS+head_order[queue][CELL_W-1:0]];
       deq_framed[i] = (m_deq_sop[i] == (cell_index[pointer] == 0)) && (m_deq_eop[i] == cell_last[pointer]);
     end
 
@@ -237,7 +239,7 @@ module ick_core_checker #(
         if (m_deq_valid[i] && m_deq_port[i*PORT_W+:PORT_W] == p) port_sent[p] = 1'b1;
       for (k = 0; k < NUM_CLASSES; k = k + 1)
         if (head_order[p*NUM_CLASSES+k] != next_order[p*NUM_CLASSES+k] &&
-            complete[(p*NUM_CLASSES+k)*ORDERS+head_order[p*NUM_CLASSES+k]])
+            complete[(p*NUM_CLASSES+k)*ORDERS+head_order[p*NUM_CLASSES+k][CELL_W-1:0]])
           port_waiting[p] = 1'b1;
     end
   end
@@ -311,7 +313,7 @@ module ick_core_checker #(
           for (p = 0; p < NUM_PORTS; p = p + 1)
             if (dec_dest[i*NUM_PORTS+p])
               complete[(p*NUM_CLASSES+dec_class[i*CLASS_W+:CLASS_W])*ORDERS +
-                       dec_order[(i*NUM_PORTS+p)*ORDER_W+:ORDER_W]] <=
+                       dec_order[(i*NUM_PORTS+p)*ORDER_W+:CELL_W]] <=
                   bypass[i] && grant_fire[i] && cur_last[i];
 
         if (decided[i] && !(bypass[i] && grant_fire[i] && cur_last[i])) begin
@@ -349,7 +351,7 @@ module ick_core_checker #(
               for (p = 0; p < NUM_PORTS; p = p + 1)
                 if (cur_dest[i*NUM_PORTS+p])
                   complete[(p*NUM_CLASSES+cur_class[i*CLASS_W+:CLASS_W])*ORDERS +
-                           cur_order[(i*NUM_PORTS+p)*ORDER_W+:ORDER_W]] <= 1'b1;
+                           cur_order[(i*NUM_PORTS+p)*ORDER_W+:CELL_W]] <= 1'b1;
           end
         end
 

@@ -117,13 +117,6 @@ reason.
   need more than those rates can still hold a lane, and such a wait adds to
   the pause response of the headroom sizing (the specification's section
   8.2).
-- `small_full_queue` fails and stays in the suite as a known failure. The
-  bound core checker numbers the packets of a queue with `CELL_W` bits and
-  reads a queue that holds exactly `NUM_CELLS` packets as empty, so it fails
-  queue order on the first cell sent, where the reference model passes. Only
-  sizes with at least as many usable descriptors as cells reach it (512 cells
-  with 512 descriptors per pool, or the 8-cell proof), not the product or
-  layout size.
 - Two `small_` runs with 288 descriptors per pool fail and stay as known
   failures (`small_stress` seed 4, `small_unicast_flood` seed 2, `make
   test`). Admitted copies are never sent there. The specification's section 2
@@ -187,14 +180,13 @@ reason.
   are therefore checked at depth only by the same checker in simulation, and
   the dequeue bound, which the 16-port tests leave off, is not checked at
   depth at all.
-- A bounded run of the whole-block proof that reaches the first dequeue fails
-  queue order at 8 cells and 2 queues. The first cell sent by queue 1, in
-  cycle 33, belongs to its third packet and comes from a descriptor that was
-  never appended. A replay in the simulator shows an unknown sequence number
-  in the admission decide stage from cycle 17. The bounded task is kept below
-  that depth until the fault is mended, and the failing run stays in the file
-  as the task `order`, which passes only while the failure is found
-  (Ickworth-TM Formal Proofs, section 3.5).
+- The whole-block proof checks queue order at 8 cells and 2 queues through
+  the first dequeue only (cycle 33, task `order`), with one reset and with
+  the grant streams and credits always ready, because one more cycle takes
+  several times as long as the whole task. The top-level tests run 8 classes
+  only, so a class count that is not a power of two, such as the proof's
+  single class, is exercised by the proof alone (Ickworth-TM Formal Proofs,
+  section 3.5).
 - The APB clock must be no faster than the core clock, because the crossing
   relies on that to return to idle after an APB reset.
 - Two planted faults are waived because no test can see them: a reset value
