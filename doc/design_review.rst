@@ -108,7 +108,7 @@ case, its severity, the fix and the test or run that covers it.
                                                                    enables. Hold is now repaired with a 30 ps
                                                                    margin, which no finished layout has checked
                                                                    yet, so the row stays open.
-   C9    critical  The whole-block proof at 8 cells, 2 queues and  The egress removal arbiter named the queue by   make formal (ick_core order)
+   C9    critical  The whole-block proof at 8 cells, 2 queues and  The egress removal arbiter named the queue by   make formal (ick_core deq)
                    8 descriptors per pool, run to the first        placing the port and class bits side by side,
                    dequeue, sends the last cell of a queue's       which is not p x NUM_CLASSES + c with one
                    third packet first, from a descriptor that was  class, where CLASS_W is 1. Port 1 removed from

@@ -534,11 +534,14 @@ bound checker ``ick_core_checker.sv``. The proof uses it as its model, and
 every top-level test runs it in the simulator at the layout or product size.
 
 The whole-block proof holds the register unit at its reset configuration.
-It is bounded at 26 cycles and ends before the first dequeue in cycle 33,
-where about 75 cycles are needed for every pointer to be granted and
-released three times. The dequeue, order and release properties therefore
-rest on the simulation runs of the bound checker. The dequeue bound of the
-interface specification (30 cycles, section 10.3) holds only at two ports
-with one class each, so the proof sets it and the top-level tests leave it
-off. A bounded run that reaches the first dequeue fails queue order, which
-stands in the known issues.
+Only the rule that the two dequeue lanes carry different ports is proved
+without a bound. The other properties are checked by bounded tasks, each at
+its own depth: cell counts and owed grants to 26 cycles, exclusive grants to
+36, ownership and queue order to 34, which takes in the first dequeue in
+cycle 33, and the dequeue bound to 54. A cover trace with fixed traffic
+releases every pointer three times only in cycle 93, so no task reaches
+repeated pointer reuse, and the dequeue, order and release properties rest
+beyond their depth on the simulation runs of the bound checker. The dequeue
+bound of the interface specification (30 cycles, section 10.3) holds only at
+two ports with one class each, so the proof sets it and the top-level tests
+leave it off. The proof checks it for waits that start by cycle 22.

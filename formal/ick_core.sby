@@ -3,36 +3,51 @@
 # =============================================================================
 
 [tasks]
+prove bmc grant deq progress cover: full
+cover turns: reach
 prove
 bmc
+grant
+deq
+progress
 cover
-order
+turns
 
 [options]
 multiclock off
+# An undecided or late run fails
+full: timeout 1200
+turns: timeout 1200
 prove: mode prove
-# Initialization ends in cycle 13 and the first grant can come in cycle 18.
-# Each cycle past 23 doubles the solver time, so the depth stops short of
-# the first dequeue in cycle 33.
+# Initialization ends in cycle 13, the first grant comes in cycle 18 and the
+# first dequeue in cycle 33. Each cycle near the depth of a task doubles its
+# solver time.
 bmc: mode bmc
 bmc: depth 26
+grant: mode bmc
+grant: depth 36
+deq: mode bmc
+deq: depth 34
+progress: mode bmc
+progress: depth 54
 cover: mode cover
 cover: depth 40
-# Past the first dequeue, with narrowed inputs, queue order fails at cycle
-# 33. The task passes only while that failure is found.
-order: mode bmc
-order: depth 36
-order: expect fail
+# Fixed traffic releases every pointer three times by cycle 93
+turns: mode cover
+turns: depth 94
 
 [engines]
 prove: abc pdr
 bmc: abc bmc3
+grant: abc bmc3
+deq: abc bmc3
+progress: abc bmc3
 cover: smtbmc yices
-order: abc bmc3
+turns: smtbmc yices
 
 [script]
-~order: read_slang -I . ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
-order: read_slang -I . -D ICK_CORE_NARROW ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
+full: read_slang -I . ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
+turns: read_slang -I . -D ICK_CORE_TURNS ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
 hierarchy -top ick_core_formal
 proc
 # The RAM returns X on a read of the address written in the same cycle.
@@ -42,14 +57,22 @@ prep -flatten -top ick_core_formal
 memory_map
 opt -full
 opt_clean -purge
-~cover: chformal -remove -cover
+~reach: chformal -remove -cover
+
+# Properties per task
 # PDR closes on the lane rule alone and not on the model properties.
 prove: chformal -remove c:*a_cells_* c:*a_grant_* c:*a_deq_owned_* c:*a_deq_order_* c:*a_deq_progress
-order: chformal -remove c:*a_cells_* c:*a_grant_* c:*a_deq_owned_* c:*a_deq_progress c:*a_deq_ports_differ
+bmc: chformal -remove c:*a_grant_free_* c:*a_grant_lanes_differ c:*a_deq_*
+grant: chformal -remove c:*a_cells_* c:*a_grant_owed_* c:*a_deq_*
+deq: chformal -remove c:*a_cells_* c:*a_grant_* c:*a_deq_progress
+progress: chformal -remove c:*a_cells_* c:*a_grant_* c:*a_deq_owned_* c:*a_deq_order_*
+cover: chformal -remove -cover c:*c_three_turns
+turns: chformal -remove -cover c:*c_init_done c:*c_regrant c:*c_queue_* c:*c_both_*
+
 # Out-of-range selects map to X constants, which the AIG flow refuses.
-~cover: techmap
-~cover: opt -fast
-~cover: setundef -anyseq
+~reach: techmap
+~reach: opt -fast
+~reach: setundef -anyseq
 
 [files]
 ../rtl/ick_defs.vh

@@ -171,15 +171,34 @@ module ick_core_formal #(
     enq_held    <= enq_fields;
   end
 
+  // Packets taken per lane, modulo 4 on lane 0 and 3 on lane 1
+  reg [1:0] packet_0 = 2'd0;
+  reg [1:0] packet_1 = 2'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      packet_0 <= 2'd0;
+      packet_1 <= 2'd0;
+    end else begin
+      if (s_enq_valid[0] && s_enq_ready[0]) packet_0 <= packet_0 + 2'd1;
+      if (s_enq_valid[1] && s_enq_ready[1]) packet_1 <= (packet_1 == 2'd2) ? 2'd0 : packet_1 + 2'd1;
+    end
+  end
+
   always @(*) begin
     // Reset from the first cycle, each assertion held for the minimum
     if (!started) assume (!rst_n);
     if (reset_age != 0 && reset_age < MIN_RESET) assume (!rst_n);
-`ifdef ICK_CORE_NARROW
-    // One reset, every descriptor valid, ready and a credit every cycle
+`ifdef ICK_CORE_TURNS
+    // Fixed traffic for the reuse cover. Lane 0 sends packets of 3, 2, 2
+    // and 1 cells to port 0 in turn, and lane 1 packets of 3, 2 and 1 cells
+    // to port 1.
     if (reset_age == MIN_RESET || rst_n_d1) assume (rst_n);
-    if (s_enq_valid[0]) assume (s_enq_length[1:0] != 0 && s_enq_dest[1:0] != 0);
-    if (s_enq_valid[1]) assume (s_enq_length[3:2] != 0 && s_enq_dest[3:2] != 0);
+    assume (s_enq_valid == 2'b11);
+    assume (s_enq_dest == 4'b1001);
+    assume (s_enq_length[1:0] == ((packet_0 == 2'd0) ? 2'd3 : (packet_0 == 2'd3) ? 2'd1 : 2'd2));
+    assume (s_enq_length[3:2] == 2'd3 - packet_1);
+    assume (s_enq_src_port == 2'b00);
     assume (m_grant_ready == 2'b11);
     assume (s_credit == 2'b11);
 `endif
@@ -203,6 +222,21 @@ module ick_core_formal #(
   reg [NUM_CELLS-1:0] returned;
   reg [NUM_CELLS-1:0] both_ports;
 
+  // Releases of each pointer, counted up to three
+  reg [2*NUM_CELLS-1:0] turns;
+  reg [NUM_CELLS-1:0]   released;
+  reg [NUM_CELLS-1:0]   three_turns;
+
+  always @(*) begin
+    integer pointer;
+    for (pointer = 0; pointer < NUM_CELLS; pointer = pointer + 1) begin
+      released[pointer] =
+          (u_checker.release_d2[0] && u_checker.release_cell_d2[0+:CELL_W] == pointer) ||
+          (u_checker.release_d2[1] && u_checker.release_cell_d2[CELL_W+:CELL_W] == pointer);
+      three_turns[pointer] = (turns[2*pointer+:2] == 2'd3);
+    end
+  end
+
   // Whole packets in queue 0, counted at their last grant and last departure
   reg  [3:0]          queue_length;
   wire [1:0]          appended = grant_fire & m_grant_last &
@@ -214,11 +248,16 @@ module ick_core_formal #(
   assign departed[1] = m_deq_valid[1] && m_deq_eop[1] && m_deq_port[1] == 1'b0;
 
   always @(posedge clk) begin
+    integer pointer;
     if (!live) begin
       returned     <= {NUM_CELLS{1'b0}};
       both_ports   <= {NUM_CELLS{1'b0}};
+      turns        <= {(2 * NUM_CELLS) {1'b0}};
       queue_length <= 4'd0;
     end else begin
+      for (pointer = 0; pointer < NUM_CELLS; pointer = pointer + 1)
+        if (released[pointer] && !three_turns[pointer])
+          turns[2*pointer+:2] <= turns[2*pointer+:2] + 2'd1;
       if (u_checker.release_d2[0]) returned[u_checker.release_cell_d2[0+:CELL_W]] <= 1'b1;
       if (u_checker.release_d2[1]) returned[u_checker.release_cell_d2[CELL_W+:CELL_W]] <= 1'b1;
       if (grant_fire[0]) both_ports[m_grant_cell[0+:CELL_W]] <= &u_checker.cur_dest[1:0];
@@ -245,5 +284,8 @@ module ick_core_formal #(
 
   c_both_lanes :
   cover property (@(posedge clk) live && (&m_deq_valid));
+
+  c_three_turns :
+  cover property (@(posedge clk) live && (&three_turns));
 
 endmodule

@@ -94,7 +94,7 @@ unless a test sets the product size.
 | Test suite | every test passes | 200 passed, 0 failed, 3 known failures | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | 99.7% of lines (1,583 of 1,587) and 99.7% of branches (1,392 of 1,396) over 200 tests; every cover point of the test plan hit | `make coverage` |
 | Planted faults | every one caught, at most two waived | 46 faults: 40 caught by their tests, 4 proved equivalent, 2 waived with a reason (the 16 faults of the queue manager and egress run on their own: 14 caught, 2 proved equivalent) | `make mutants` |
-| Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR); whole block at 8 cells and 2 queues, registers held at their reset configuration, checked to 26 cycles (bounded, no dequeue reached, about 75 needed), dequeue lanes on different ports proved (PDR); a bounded run to the first dequeue fails queue order and is kept as a task that is expected to fail (see the known issues) | `make formal` |
+| Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR); whole block at 8 cells and 2 queues, registers held at their reset configuration: dequeue lanes on different ports proved (PDR), the rest bounded, with cell counts and owed grants checked to 26 cycles, exclusive grants to 36, ownership and queue order to 34 (through the first dequeue in cycle 33) and the dequeue bound of 30 cycles to 54; every pointer is released three times only in cycle 93 of a cover trace, so no bounded task reaches repeated pointer reuse | `make formal` |
 | Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 648,513 cells, 123,021 flops, 295,582 um2 with 740 register-file macros (203,639 um2), +6 ps by the layout estimate | `make synth` |
 | Synthesis, layout size | timing met | 544,177 cells, 108,068 flops, 104,138 um2 with 96 macros (26,418 um2), +37 ps by the layout estimate | `make synth` |
 | Layout, 4,096 cells, all 128 queues | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | not closed: routing stopped with 14,551 (first run) and 31,551 (second run) violations at the macro pins, and the figures per corner were not reached (see the known issues) | `make pnr` |
@@ -173,20 +173,21 @@ reason.
   earliest reuse is `d + 4` for a last copy dequeued in `d`, as the
   specification's section 11 states, and `corner_free_realloc` checks that it
   occurs.
-- The whole-block proof (`ick_core`, 8 cells and 2 queues) is bounded at 26
-  cycles, which ends before the first dequeue in cycle 33. Every pointer
-  granted and released three times needs about 75 cycles, and the solver time
-  doubles with each cycle past 23. The dequeue, order and release properties
-  are therefore checked at depth only by the same checker in simulation, and
-  the dequeue bound, which the 16-port tests leave off, is not checked at
-  depth at all.
-- The whole-block proof checks queue order at 8 cells and 2 queues through
-  the first dequeue only (cycle 33, task `order`), with one reset and with
-  the grant streams and credits always ready, because one more cycle takes
-  several times as long as the whole task. The top-level tests run 8 classes
-  only, so a class count that is not a power of two, such as the proof's
-  single class, is exercised by the proof alone (Ickworth-TM Formal Proofs,
-  section 3.5).
+- The whole-block proof (`ick_core`, 8 cells and 2 queues) closes without a
+  bound only for the rule that the two dequeue lanes carry different ports.
+  The other properties are bounded: cell counts and owed grants to 26
+  cycles, exclusive grants to 36, ownership and queue order to 34 (through
+  the first dequeue in cycle 33) and the dequeue bound of 30 cycles to 54,
+  which checks only the waits that start in cycles 19 to 22. A cover trace
+  releases every pointer three times only in cycle 93, so no bounded task
+  checks repeated pointer reuse, and beyond each depth these properties rest
+  on the same checker in simulation. The solver time doubles with about each
+  further cycle, and closing them without a bound would need invariants over
+  the free banks, reference counts and link memory (Ickworth-TM Formal
+  Proofs, sections 3.6 and 3.7, `make formal`).
+- The top-level tests run 8 classes only, so one class, where the queue and
+  group numbers are not a plain concatenation of port and class, is
+  exercised by the whole-block proof alone.
 - The APB clock must be no faster than the core clock, because the crossing
   relies on that to return to idle after an APB reset.
 - Two planted faults are waived because no test can see them: a reset value
