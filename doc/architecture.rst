@@ -336,11 +336,11 @@ build of ``make synth`` writes, because the unit build has no layout size.
    Unit                Cells,          Flops,          Macros,         Flops,
                        product         product         product         layout
    ==================  ==============  ==============  ==============  ==============
-   ick_admission               66,131          10,663               0           9,511
+   ick_admission               66,251          10,665               0           9,513
    ick_lossless                48,653           4,858               0           4,045
-   ick_free_cells              52,076          14,570              64          14,135
-   ick_multicast                9,597           2,312              32           2,221
-   ick_queue_manager          303,725          56,298             640          46,836
+   ick_free_cells              55,042          15,134             128          14,151
+   ick_multicast               10,452           2,372              64           2,225
+   ick_queue_manager          336,386          60,498           1,280          47,216
    ick_egress                  34,293           5,776               0           5,466
-   ick_registers              132,558          28,887               4          25,831
+   ick_registers              132,658          28,889               8          25,832
    ==================  ==============  ==============  ==============  ==============

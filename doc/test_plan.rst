@@ -215,7 +215,9 @@ beside its checks on what followed. Cycles of a release are counted from the
 cycle ``d`` in which the last copy of the cell was dequeued, as in section 7
 of the Interface Specification.
 
-Two known failures remain. In ``grant_continuity`` a lane leaves gaps
+Four known failures remain: ``grant_continuity``, ``corner_last_pointer``
+and the two small-size runs at 288 descriptors per pool.
+In ``grant_continuity`` a lane leaves gaps
 between the grants of admitted packets while many pointers are free. Every
 gap was traced to a completed packet waiting for its queue appends, which
 section 4.4 allows, but the test still checks for no gap at all and stays in
@@ -380,7 +382,8 @@ product or layout size.
    registers      core_reset_mid       1      Core reset during an APB transfer                   3.3           Passes
    registers      apb_reset_mid        1      APB reset during a transfer                         3.3           Passes
    ram            random               14     Random reads and writes against a reference array,  Architecture  Passes
-                                              flop and macro branches, packed and unpacked widths 3.3
+                                              flop and macro branches, packed and unpacked        3.3
+                                              widths
    ram            back_to_back         9      Writes to one word on consecutive cycles, reads of  Architecture  Passes
                                               the entry and its neighbour the cycle after         3.3
    ram            fill                 6      Every entry written, then read back                 Architecture  Passes
