@@ -105,9 +105,9 @@ case, its severity, the fix and the test or run that covers it.
                                                                    layout then routes with no violation and meets
                                                                    setup at both corners, but misses hold at the
                                                                    BC corner by 16.9 ps on the macro write
-                                                                   enables. Hold is now repaired with a 30 ps
-                                                                   margin, which no finished layout has checked
-                                                                   yet, so the row stays open.
+                                                                   enables. With hold repaired to a 30 ps
+                                                                   margin it still misses by 4.6 ps, so the
+                                                                   row stays open.
    C9    critical  The whole-block proof at 8 cells, 2 queues and  The egress removal arbiter named the queue by   make formal (ick_core deq)
                    8 descriptors per pool, run to the first        placing the port and class bits side by side,
                    dequeue, sends the last cell of a queue's       which is not p x NUM_CLASSES + c with one

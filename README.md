@@ -47,6 +47,18 @@ written in Verilog-2005 for 400 MHz on ASAP7, with a SystemVerilog testbench.
   a checked commit at a packet boundary, watermarks and sticky errors. The C
   register header is `sw/ick_tm_regs.h`.
 
+## Release
+
+Release 1.0 is not made. The tree holds the whole block of the
+requirements (unicast, multicast, lossless classes with pause, live
+reconfiguration and watermarks), every make target was run on it, and no
+data corruption or hang is known. The release is held by one figure:
+
+- `make pnr` misses hold at the BC corner by 4.60 ps (total -9.02 ps) on
+  the write enables of register-file macros. Routing, setup at both corners
+  and hold at the WC corner are met. Two layouts with the present macro were
+  run, and the miss is recorded in the known issues.
+
 ## Documents
 
 | Document | Content |
@@ -91,13 +103,18 @@ unless a test sets the product size.
 | DWRR share, quanta 48:16 | the model's share | 1,493 and 507 cells, as the model | `make test` (`scheduler_dwrr`) |
 | Dynamic thresholds beside DWRR, three overloaded queues of one port, quanta 48:24:12, alpha 1, 1 and 2, M = 640 | mean occupancy within 2 cells of alpha*M/(1+sum of alphas), the model's share, admits and drops equal to the model | 127.47, 128.18 and 257.26 cells against 128, 128 and 256, and 865, 431 and 204 cells sent, as the model (seed 1), admits and drops equal packet by packet and in the drop counters | `make test` (`dt_dwrr`) |
 | 16-copy multicast acceptance | one packet per 8 cycles | 750 packets in 6,000 cycles, no drop | `make test` (`multicast_accept_rate`) |
-| Test suite | every test passes | 200 passed, 0 failed, 3 known failures | `make test` |
+| Lossy traffic with a priority lossless | no busy-lane drop while the lanes carry the load (the specification's section 4.2) | no drop of any cause and 100.00% on all four lanes over 3,000 cycles of one-cell packets, at both sizes; beside lossy overload, every lossless descriptor accepted without waiting and no lossless drop | `make test` (`yield_full_rate`, `yield_over_long`, `yield_over_mcast`) |
+| Small buffers with random traffic, reconfiguration, pause and a core reset | every decision and dequeue as the model | equal to the model, every drain back to NUM_CELLS free cells, at 64, 256, 512 and 1,024 cells with 512 descriptors per pool | `make test` (`small_stress`, `small_stress_reset`, `small_unicast_flood`, `small_full_queue`) |
+| Lint of the product and layout builds, with and without macros | no warning | none from Verilator `-Wall` or slang on any of the four builds | `make lint` |
+| Elaboration check | no latch, combinational loop, undriven or multiply driven net | none at product size, with and without macros | `make elab` |
+| Test suite | every test passes | 217 passed, 0 failed, 4 known failures | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | 99.7% of lines (1,583 of 1,587) and 99.7% of branches (1,392 of 1,396) over 200 tests; every cover point of the test plan hit | `make coverage` |
 | Planted faults | every one caught, at most two waived | 46 faults: 40 caught by their tests, 4 proved equivalent, 2 waived with a reason (the 16 faults of the queue manager and egress run on their own: 14 caught, 2 proved equivalent) | `make mutants` |
 | Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR); whole block at 8 cells and 2 queues, registers held at their reset configuration: dequeue lanes on different ports proved (PDR), the rest bounded, with cell counts and owed grants checked to 26 cycles, exclusive grants to 36, ownership and queue order to 34 (through the first dequeue in cycle 33) and the dequeue bound of 30 cycles to 54; every pointer is released three times only in cycle 93 of a cover trace, so no bounded task reaches repeated pointer reuse | `make formal` |
-| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 648,513 cells, 123,021 flops, 295,582 um2 with 740 register-file macros (203,639 um2), +6 ps by the layout estimate | `make synth` |
-| Synthesis, layout size | timing met | 544,177 cells, 108,068 flops, 104,138 um2 with 96 macros (26,418 um2), +37 ps by the layout estimate | `make synth` |
-| Layout, 4,096 cells, all 128 queues | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | not closed: routing stopped with 14,551 (first run) and 31,551 (second run) violations at the macro pins, and the figures per corner were not reached (see the known issues) | `make pnr` |
+| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 680,180 cells, 127,841 flops, 435,709 um2 with 1,480 register-file macros (339,400 um2), +1 ps by the layout estimate | `make synth` |
+| Synthesis, layout size | timing met | 545,934 cells, 108,471 flops, 122,118 um2 with 192 macros (44,030 um2), +45 ps by the layout estimate | `make synth` |
+| Layout, 4,096 cells, all 128 queues | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | missed: every net routed, no router violation, setup +215.64 ps (WC) and +1,205.94 ps (BC), hold +53.23 ps (WC) and -4.60 ps (BC, total -9.02 ps); 892,219 cells, 192 macros, core 409,921 um2 (see the known issues) | `make pnr` |
+| Equivalence of the routed layout-size netlist with the RTL | equivalent | equivalent, no difference found with the 192 macros compared at their pins (1,474 s). The netlist was synthesized before the last RTL change, which writes the ingress group as a product instead of a concatenation of port and priority, and the check compared it with the RTL of this tree | `make pnr` (equivalence step) |
 | Gate-level test of the synthesized layout-size netlist, from X | the first top-level test passes, every control output known after reset | `smoke` passes over 1,880 cycles, with every control output known after reset | `make pnr` (gate-level step) |
 
 ## Known issues
@@ -113,49 +130,39 @@ reason.
 - While any priority is lossless, a lossy packet that finds 8 of its lane's
   16 record slots held is dropped with cause DESC. Lossy traffic beyond the
   appends and grants that the lanes make is then dropped rather than held
-  back, so lossless descriptors never wait behind it. Lossless packets that
-  need more than those rates can still hold a lane, and such a wait adds to
-  the pause response of the headroom sizing (the specification's section
-  8.2).
+  back, so lossless descriptors never wait behind it. The drop counters
+  cannot tell these drops from a lack of descriptors, because every cause
+  code is taken, and the threshold of 8 slots is fixed. Lossless packets
+  that need more than those rates can still hold a lane, as can lossy
+  packets admitted before a commit that makes a priority lossless, and such
+  a wait adds to the pause response of the headroom sizing (the
+  specification's sections 4.2 and 8.2). No test holds a lane with lossless
+  traffic alone.
 - Two `small_` runs with 288 descriptors per pool fail and stay as known
   failures (`small_stress` seed 4, `small_unicast_flood` seed 2, `make
   test`). Admitted copies are never sent there. The specification's section 2
   now requires the size parameters to be powers of two, but the block does not
   reject other sizes at elaboration.
-- The layout (`make pnr`) is not closed after two full runs, and this is
-  recorded as a miss. Both runs stopped in detailed routing, when the
-  violation count no longer fell, with nearly every violation at the pins of
-  the `fakeregfile_128x64` macros. Each macro has 210 M4 pins on one short
-  edge, and its own M4 supply straps end 0.024 um from some of them, where
-  ASAP7 asks for 0.072 um beside wide metal.
-  - First run (180 macros, 2 um halos, 35% utilization): 14,551 violations
-    after seven router iterations, setup +38.9 ps and hold +0.2 ps after
-    clock-tree synthesis.
-  - Second run (96 packed macros, 10 um halos, 30% utilization, macro pins
-    moved onto the routing tracks): 31,551 violations after 13 router
-    iterations, the count having stayed near 13,300 from the sixth on.
-    Setup was +362 ps and hold +0.5 ps after clock-tree synthesis, and
-    +351 ps and +0.2 ps after global routing (worst of both corners).
-  - Moving the pins onto the tracks doubled the faults beside the straps, so
-    that step was removed again afterwards. A run of the same flow by hand,
-    on the same netlist without that step, had 7,259 violations after four
-    iterations when it was stopped by a lack of memory.
-  - The finish stage, the slack per corner and the equivalence check of the
-    routed netlist were not reached. The equivalence step itself proved an
-    earlier synthesized netlist of this block equal to its RTL (2,414 s).
-  - The two runs above are `make pnr`. Small trials outside the make
-    targets, with four macros on a test block, routed the 64-word
-    `fakeregfile_64x64`, whose straps keep 0.072 um from its pins, cleanly
-    where the 128-word macro did not. Using it would double the macro count
-    (192 at the layout size), and no layout of the block has been run with it.
-- Timing margins are thin. The layout estimate of synthesis meets 2.5 ns with
-  +6 ps (product) and +37 ps (layout size), but a timing with ideal clocks
-  and unbuffered wires misses by up to 291 ps (product) and 175 ps (layout
-  size) on the path from the admission snapshot to the descriptor and group
-  counters of the decide stage, which relies on buffering in layout. The
-  read address of a RAM still reaches every macro of the RAM (up to 256 pins
-  at product size), because a register there would add a cycle of read
-  latency, and is left to the buffers of layout too (`make synth`).
+- The layout (`make pnr`) misses hold at the BC corner by 4.60 ps (total
+  -9.02 ps), and this is recorded as a miss. Every net is routed with no
+  router violation, and setup is met at both corners (+215.64 ps WC). The
+  failing endpoints are write enables of register-file macros, driven from
+  the registered write side of the RAM wrapper, whose library hold time is
+  50 ps. Two layouts were run with the 64-word macro: the first, with hold
+  repaired to zero before detailed routing, missed by 16.88 ps (total
+  -170.04 ps), and the second, with hold over-repaired by 30 ps, by 4.60 ps.
+  Two earlier runs with the 128-word macro stopped in detailed routing with
+  14,551 and 31,551 violations beside its own supply straps, which end
+  0.024 um from some of its pins where ASAP7 asks for 0.072 um.
+- Timing margins before layout are thin. The layout estimate of synthesis
+  meets 2.5 ns with +1 ps (product) and +45 ps (layout size), but a timing
+  with ideal clocks and unbuffered wires misses by up to 459 ps (product) and
+  305 ps (layout size) on the paths from the admission decide stage to the
+  headroom and descriptor counters, which rely on buffering in layout. The
+  read address of a RAM still reaches every macro of the RAM (up to 256 at
+  product size), because a register there would add a cycle of read latency,
+  and is left to the buffers of layout too (`make synth`). The routed layout
+  meets setup with +215.64 ps at the WC corner (`make pnr`).
 - When free pointers lie in one bank only, a lane can wait for the other
   lane's packet before it gets a pointer (13 cycles seen in a proof trace).
   The progress property is proved only to a depth of 32 cycles.
