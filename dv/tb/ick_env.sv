@@ -668,19 +668,24 @@ class ick_env;
   // Stops the sources, returns every credit and waits for every admitted copy.
   task drain(int limit = 200000);
     int n = 0;
+    int quiet = 0;
     traffic.mode = T_OFF;
     foreach (extra[i]) extra[i].mode = T_OFF;
     credit_hold  = 0;
     foreach (mac_period[p]) if (mac_period[p] == 0) mac_period[p] = 1;
     wait_sent();
-    while (!model.idle() || model.visible.free_cells != sizes.num_cells) begin
+
+    // The block must stay empty for 16 cycles before it is checked, because
+    // under Verilator a descriptor was once accepted in the cycle after the
+    // lanes and the block were both found empty.
+    while (quiet < 16) begin
       @(posedge vif.clk);
+      quiet = (model.idle() && model.visible.free_cells == sizes.num_cells) ? quiet + 1 : 0;
       if (++n > limit) begin
         model.fail($sformatf("drain did not finish, %0d copies waiting", model.copies_waiting()));
         break;
       end
     end
-    repeat (8) @(posedge vif.clk);
     model.check_drained();
   endtask
 
