@@ -108,7 +108,7 @@ unless a test sets the product size.
 | Lint of the product and layout builds, with and without macros | no warning | none from Verilator `-Wall` or slang on any of the four builds | `make lint` |
 | Elaboration check | no latch, combinational loop, undriven or multiply driven net | none at product size, with and without macros | `make elab` |
 | Test suite | every test passes | 217 passed, 0 failed, 4 known failures | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | 99.7% of lines (1,583 of 1,587) and 99.7% of branches (1,392 of 1,396) over 200 tests; every cover point of the test plan hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 99.7% of lines (1,591 of 1,595) and 99.7% of branches (1,394 of 1,398) over 217 tests; every cover point of the test plan hit | `make coverage` |
 | Planted faults | every one caught, at most two waived | 46 faults: 40 caught by their tests, 4 proved equivalent, 2 waived with a reason (the 16 faults of the queue manager and egress run on their own: 14 caught, 2 proved equivalent) | `make mutants` |
 | Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR); whole block at 8 cells and 2 queues, registers held at their reset configuration: dequeue lanes on different ports proved (PDR), the rest bounded, with cell counts and owed grants checked to 26 cycles, exclusive grants to 36, ownership and queue order to 34 (through the first dequeue in cycle 33) and the dequeue bound of 30 cycles to 54; every pointer is released three times only in cycle 93 of a cover trace, so no bounded task reaches repeated pointer reuse | `make formal` |
 | Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 680,180 cells, 127,841 flops, 435,709 um2 with 1,480 register-file macros (339,400 um2), +1 ps by the layout estimate | `make synth` |
