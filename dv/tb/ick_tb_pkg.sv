@@ -85,6 +85,11 @@ package ick_tb_pkg;
     return n;
   endfunction
 
+  // Initialization bound of the specification, in cycles after rst_n rises
+  function automatic int init_bound_of(int num_cells, int desc_per_pool);
+    return (num_cells > desc_per_pool ? num_cells : desc_per_pool) / 2 + 64;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Size parameters of the instance
   // ---------------------------------------------------------------------------
@@ -102,7 +107,7 @@ package ick_tb_pkg;
       count_w            = clog2(num_cells) + 1;
       dcount_w           = clog2(2 * desc_per_pool) + 1;
       usable_descs       = 2 * desc_per_pool - 4 * NQ;
-      init_bound         = (num_cells > desc_per_pool ? num_cells : desc_per_pool) / 2 + 64;
+      init_bound         = init_bound_of(num_cells, desc_per_pool);
     endfunction
   endclass
 

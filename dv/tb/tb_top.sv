@@ -14,7 +14,6 @@ module tb_top;
   localparam int LEN_W    = 6;
   localparam int TAG_W    = 16;
   localparam int CFG_W    = NQ * (6 + 2 * COUNT_W) + 8 + NC * 4 * COUNT_W + 4 * COUNT_W + 3 * DCOUNT_W;
-  localparam int INIT_MAX = (NUM_CELLS > DESC_PER_POOL ? NUM_CELLS : DESC_PER_POOL) / 2 + 64;
 
   // ---------------------------------------------------------------------------
   // Clocks
@@ -238,7 +237,7 @@ module tb_top;
 
   always @(posedge clk) begin
     released_cycles <= (vif.rst_n === 1'b1) ? released_cycles + 1 : 0;
-    if (vif.rst_n === 1'b1 && (vif.init_done === 1'b1 || released_cycles > INIT_MAX) &&
+    if (vif.rst_n === 1'b1 && (vif.init_done === 1'b1 || released_cycles > init_bound_of(NUM_CELLS, DESC_PER_POOL)) &&
         $isunknown({vif.enq_ready, vif.dec_valid, vif.grant_valid, vif.deq_valid, vif.pause}))
       $error("control output unknown after reset: s_enq_ready %b m_dec_valid %b m_grant_valid %b m_deq_valid %b m_pause %h",
              vif.enq_ready, vif.dec_valid, vif.grant_valid, vif.deq_valid, vif.pause);
