@@ -1,0 +1,12 @@
++incdir+rtl
++incdir+rtl/fab
+rtl/ick_ram_1r1w.v
+rtl/ick_sync.v
+rtl/ick_apb_slave.v
+rtl/fab/ick_fab_link_tx.v
+rtl/fab/ick_fab_link_rx.v
+rtl/fab/ick_fab_tx_flow.v
+rtl/fab/ick_fab_reorder.v
+rtl/fab/ick_fab_credit_sched.v
+rtl/fab/ick_fab_registers.v
+rtl/fab/ick_fab.v
