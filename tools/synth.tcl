@@ -10,6 +10,7 @@ set files   $::env(SYN_FILES)
 set params  $::env(SYN_PARAMS)
 set defines $::env(SYN_DEFINES)
 set libs    $::env(SYN_LIBS)
+set incdirs $::env(SYN_INCLUDES)
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -19,7 +20,8 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
-set read_args [list -top $top -include rtl]
+set read_args [list -top $top]
+foreach dir $incdirs { lappend read_args -include $dir }
 foreach define $defines { lappend read_args -define $define }
 foreach param $params { lappend read_args -parameter $param }
 read_rtl {*}$read_args {*}$files
