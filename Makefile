@@ -18,7 +18,7 @@ UNIT           ?=
 export TMPDIR  := /tmp
 
 .PHONY: check-tools lint lint-verilator lint-slang lint-checkers test elab synth synth-unit pnr \
-        coverage formal formal-long mutants clean
+        coverage formal formal-long model mutants clean
 
 # -----------------------------------------------------------------------------
 # Tools on PATH
@@ -144,6 +144,13 @@ formal:
 # Proofs too long for every landing, run for a release.
 formal-long:
 	@$(call run_proofs,formal/long,formal-long)
+
+# -----------------------------------------------------------------------------
+# Protocol model (not in CI)
+# -----------------------------------------------------------------------------
+# The fabric message model passes and each fault copy fails with its property.
+model:
+	@formal/fab/run_models
 
 # -----------------------------------------------------------------------------
 # Mutants
