@@ -171,3 +171,54 @@ The names in the last column are tests of the top-level suite unless a make
 target is named. The unit testbenches repeat the cases of their own unit (for
 example the sequence merge of C1 in the queue manager's suite and the bank
 steering of R2 in the free-cell manager's suite).
+
+2. Cell-fabric interface
+========================
+
+The plan of the cell-fabric interface was read against the requirements
+before any design work, and rows F1 to F5 come from that reading. Row M1 comes
+from the message model of the flow protocol. Every fix is in the Interface
+Specification. The table gives the failing case, its severity, the fix and the
+test or run that covers it.
+
+.. table:: Fabric interface findings
+
+   ====  ========  ==============================================  ==============================================  ============================
+   Id    Severity  Failing case                                    Fix                                             Covered by
+   ====  ========  ==============================================  ==============================================  ============================
+   F1    critical  Flow A to B is up with B's granted count at     The numbering continues across a restart. B     make model (restart_at_zero
+                   5,000. A resets and sends INIT, and B restarts  keeps expected and granted, and the ACK         fails, messages passes),
+                   at zero and replies ACK with limit 0. A         carries the base and the limit. Every CREDIT    fab_restart_stale_credit
+                   CREDIT(5,000) that B sent before it saw the     sent before the INIT is then not newer. Counts
+                   INIT arrives after the ACK, is newer than 0     are zero only after B's own reset.
+                   and gives A credits far past the window.
+   F2    critical  Seq 100 is lost and 101 stored, so the gap's    A missing head is skipped only when it has      fab_late_sprayed_cells
+                   timer runs. Seq 102, sprayed later with a long  been known to be sent for the timeout,
+                   delay, is skipped one cycle after 100 without   measured from the moment it became known.
+                   a wait of its own, counted LOST, and dropped    The recovery target is twice the timeout plus
+                   as STALE when it arrives.                       8 cycles.
+   F3    major     Two STATUS messages of one flow overtake each   STATUS carries its own absolute number, and     make model (status_always
+                   other, and B takes the older backlog of 0       the receiver takes sent count and backlog only  and status_by_sent fail),
+                   last, so the flow idles for a refresh period.   from a STATUS newer than the last one taken.    fab_status_reorder
+                   With a newer-sent rule instead, B ignores the
+                   newer STATUS and the flow hangs.
+   F4    major     The grant loop (demand, room, 32-way pick,      Demand, room and grant size are registers       credit scheduler unit
+                   minimum, update) needs about 4.5 ns. Pipelined  updated by increments, eligibility is a         synthesis, credit_sched
+                   as written, a source with room 2 is granted 2   registered bit, pick and update are two         unit test
+                   twice from the old room and cells arrive out    stages, and the source being updated is masked  one_source_room_two
+                   of window.                                      out of the next pick. The quantum is at least
+                                                                   4.
+   F5    major     At weights 1:2:4:8 and 2.0 cells per cycle the  One flow carries at most one cell per cycle.    fab_credit_shares,
+                   largest flow needs 1.07 cells per cycle, and a  The window is 256 cells, the share target is    fab_single_flow
+                   128-cell window caps one flow at 0.85 cells     set at 1.5 cells per cycle and a single-flow
+                   per cycle over a 150-cycle round trip.          target of 0.95 cells per cycle is added.
+   M1    major     A resets while its INIT is in flight. B takes   The quiet time must exceed twice the fabric's   make model (quiet_one_delay
+                   the INIT and replies ACK. A's quiet time of     maximum delay, so that every reply to a         fails, messages passes),
+                   one fabric delay runs out with the ACK still    message sent before the quiet time began has    fab_stale_ack_after_reset
+                   in flight, and A's new flow takes the old ACK   left the fabric as well.
+                   and goes UP unseen by B. B ignores A's STATUS
+                   until A's restarted numbers pass the old one.
+   ====  ========  ==============================================  ==============================================  ============================
+
+The names in the last column are tests of the fabric testbench unless a make
+target or a unit is named.
