@@ -1,0 +1,659 @@
+=================================================
+Ickworth Cell-Fabric Interface Specification
+=================================================
+
+1. Design
+=========
+
+The cell-fabric interface ``ick_fab`` connects one node of a modular switch
+to a cell fabric of parallel planes. A node is a line card, for example one
+Ickworth-TM with its MACs. Every node has one link to each plane, and a plane
+delivers a cell sent on link ``k`` of one node to link ``k`` of its
+destination node. The fabric can deliver the cells of one flow in any order,
+can lose a cell or deliver it with a check error, and delivers or discards
+every word within a maximum delay ``D_MAX`` that it guarantees.
+
+A flow is one source and destination pair. The sending node numbers the
+cells of each flow and sprays them over the links. The receiving node
+restores each flow's order in a reorder window of ``WINDOW`` cells per
+source. Its credit scheduler grants credits to the sources that report
+backlog, within the window space it has and at the egress rate it is
+configured for. The sender turns received credits into one pulse per cell
+for its upstream scheduler, which sends a cell only with a credit. Credits
+bound the cells in flight to the window, so the window never overflows.
+
+The block sees no cell body. Each cell carries a payload word of ``DATA_W``
+bits that stands for the body, for example the address at which the link
+layer stored it.
+
+2. Parameters
+=============
+
+The block is built from the parameters below. Every width in this document
+follows from them.
+
+.. table:: Size parameters
+
+   ===========  =======  ===================================================
+   Parameter    Product  Meaning
+   ===========  =======  ===================================================
+   NUM_NODES    32       Nodes of the fabric, this one included
+   NUM_LINKS    4        Fabric links (planes)
+   WINDOW       256      Reorder window per source, in cells
+   DATA_W       32       Payload word width
+   ===========  =======  ===================================================
+
+The derived widths are ``NODE_W = log2(NUM_NODES)``, ``COUNT_W = 16`` for
+every sequence number and count carried in a message, ``BACKLOG_W = 16`` and
+``LINK_W = 2 + 2 x NODE_W + max(17 + DATA_W, 49)`` (61 at product size).
+
+The sizes must follow the rules below, which elaboration checks.
+
+* ``NUM_NODES`` is a power of two from 2 to 32.
+* ``NUM_LINKS`` is from 2 to 8.
+* ``WINDOW`` is a power of two from 4 to 4,096.
+* ``DATA_W`` is from 1 to 64.
+
+3. Clocks, resets and the quiet time
+====================================
+
+3.1 Clock domains
+-----------------
+
+The core domain (``clk``, ``rst_n``) holds every datapath, flow state,
+counter and configuration register, and the links and lanes are in it. The
+APB domain (``pclk``, ``presetn``) holds only the APB4 slave and its half of
+the request and acknowledge handshake. The two clocks are asynchronous, and
+the APB clock must be no faster than the core clock. Both resets are active
+low and synchronous to their own clock, and each must be held for at least 4
+cycles of its clock. Each reset is registered on entry, and the logic behind
+it is reset from registered copies one cycle after the port.
+
+3.2 Core reset
+--------------
+
+From the first rising edge of ``clk`` at which ``rst_n`` is low and while it
+stays low, the block accepts no transfer: ``s_tx_ready``, ``s_link_ready``,
+``m_link_valid``, ``m_rx_valid``, ``m_credit`` and ``m_dest_up`` are low.
+Every APB access completes with PSLVERR, a read returning zero and a write
+changing nothing.
+
+A core reset returns every flow to DOWN, empties every window, sets every
+count, limit and counter to zero and returns the configuration to its reset
+values, which disable the node. Words held in the link registers and FIFOs
+are discarded without being counted. The slot memory is not cleared, because
+the occupancy maps are reset. The block needs no initialization sweep and is
+ready from the first cycle after the registered copies leave reset.
+
+Because the counts restart at zero, the peers of a reset node see its flows
+restart as section 6.4 describes. The quiet time of section 3.4 keeps every
+message that the node sent before the reset from being mistaken for a new
+one.
+
+3.3 APB reset
+-------------
+
+A reset of the APB domain alone leaves the core domain untouched. From the
+first rising edge of ``pclk`` at which ``presetn`` is low, and for one cycle
+after it rises, ``s_apb_pready`` and ``s_apb_pslverr`` are low. A transfer
+in flight when ``presetn`` falls is abandoned at the APB side. A write that
+had already been passed to the core domain is performed there entirely,
+otherwise it is not performed at all. The first access after ``presetn``
+rises is served normally. A core reset alone during an APB transfer
+completes that transfer with PSLVERR.
+
+3.4 Node quiet time
+-------------------
+
+The node is active once it has been enabled (``NODE_CONTROL.ENABLE``) for
+``QUIET_TIME`` core cycles. While the node is not active, every word received
+on a link is taken and dropped, no message is originated, every sender flow
+is DOWN and every receiver flow is DOWN. A core reset disables the node, so
+every reset and every enable is followed by a full quiet time. ``QUIET_TIME``
+must exceed ``D_MAX``, so that every message sent before the reset or the
+disable has been delivered or discarded when the node becomes active.
+
+4. Ports
+========
+
+4.1 Port list
+-------------
+
+The ports of ``ick_fab`` are listed below. Lane-indexed ports are packed
+with lane 0 in the low bits, and link-indexed ports with link 0 in the low
+bits. Every output is driven from a register, except the APB outputs, which
+are registered in the APB domain.
+
+.. table:: Ports of ick_fab
+
+   ===============  ===  ==================  ===============================================
+   Port             Dir  Width               Function
+   ===============  ===  ==================  ===============================================
+   clk              in   1                   Core clock, 400 MHz
+   rst_n            in   1                   Core reset, active low, synchronous
+   pclk             in   1                   APB clock
+   presetn          in   1                   APB reset, active low, synchronous
+   s_tx_valid       in   2                   Transmit cell valid, per lane
+   s_tx_ready       out  2                   Transmit cell ready, per lane
+   s_tx_dest        in   2 x NODE_W          Destination node
+   s_tx_eop         in   2                   Last cell of a packet
+   s_tx_data        in   2 x DATA_W          Payload word
+   m_credit         out  NUM_NODES           One cell credit per destination per cycle
+   m_dest_up        out  NUM_NODES           Flow to the destination is up
+   s_backlog_valid  in   1                   Backlog report valid
+   s_backlog_dest   in   NODE_W              Destination of the report
+   s_backlog_cells  in   BACKLOG_W           Upstream queue depth in cells, saturating
+   m_link_valid     out  NUM_LINKS           Link word valid, per link
+   m_link_ready     in   NUM_LINKS           Link word taken, per link
+   m_link_word      out  NUM_LINKS x LINK_W  Link word
+   link_up          in   NUM_LINKS           Link usable, a level
+   s_link_valid     in   NUM_LINKS           Received word valid, per link
+   s_link_ready     out  NUM_LINKS           Received word taken, per link
+   s_link_word      in   NUM_LINKS x LINK_W  Received word
+   s_link_error     in   NUM_LINKS           Check error of the received word
+   m_rx_valid       out  2                   Receive cell valid, per lane
+   m_rx_ready       in   2                   Receive cell taken, per lane
+   m_rx_src         out  2 x NODE_W          Source node
+   m_rx_eop         out  2                   Last cell of a packet
+   m_rx_data        out  2 x DATA_W          Payload word
+   s_apb_psel       in   1                   APB4 select
+   s_apb_penable    in   1                   APB4 enable
+   s_apb_pwrite     in   1                   APB4 write
+   s_apb_paddr      in   16                  APB4 byte address
+   s_apb_pwdata     in   32                  APB4 write data
+   s_apb_pstrb      in   4                   APB4 byte strobes
+   s_apb_pprot      in   3                   APB4 protection, ignored
+   s_apb_prdata     out  32                  APB4 read data
+   s_apb_pready     out  1                   APB4 ready
+   s_apb_pslverr    out  1                   APB4 error
+   ===============  ===  ==================  ===============================================
+
+4.2 Transmit lanes
+------------------
+
+A cell is taken on a lane in a cycle where ``s_tx_valid`` and ``s_tx_ready``
+of the lane are both high. ``s_tx_ready`` never depends on ``s_tx_valid`` in
+the same cycle, and a cell presented while ready is low must be held. When
+both lanes take a cell in one cycle, the lane 0 cell is older. Every taken
+cell is either sent or dropped, as section 7.1 gives.
+
+Both lanes are ready on every cycle while the links take a word per cycle.
+Ready falls only when the data cells waiting for a link fill the queue of
+link transmit, which holds 8 cells.
+
+4.3 Credits and destination up
+------------------------------
+
+``m_credit[d]`` is high for one cycle for each cell credit that the block
+gives the upstream scheduler for destination ``d``. ``m_dest_up[d]`` is high
+while the sender flow to ``d`` is UP (section 6.1). Credits are valid only
+while ``m_dest_up[d]`` is high. When it falls, the upstream must discard every
+credit it holds for ``d``, and the block clears the pulses it still owed. The
+upstream must send a cell only with a credit for its destination, so a cell
+dropped for NO_CREDIT or FLOW_DOWN is an upstream error, counted and flagged.
+
+4.4 Backlog reports
+-------------------
+
+A report with ``s_backlog_valid`` high sets the backlog of destination
+``s_backlog_dest`` to ``s_backlog_cells``. The backlog is a level, the number
+of cells the upstream holds for that destination, and the upstream reports it
+whenever it changes, at most one report per cycle. The block carries it to the
+destination in STATUS messages (section 7.3).
+
+4.5 Link transmit
+-----------------
+
+Each link has one output register. ``m_link_valid`` rises with a word and
+stays high, with the word unchanged, until the cycle in which
+``m_link_ready`` is high, or until the link goes down. A link is usable while
+``link_up`` is high and its bit of ``LINK_ENABLE`` is set. ``link_up`` is
+registered on entry, so a change takes effect one cycle after it reaches the
+port. When a link stops being usable while its register holds a word, the
+word is discarded, counted in ``LINK_DISCARDED`` and flagged, and
+``m_link_valid`` falls in the next cycle without a handshake. A link that is
+not usable gets no new word.
+
+4.6 Link receive
+----------------
+
+A word is taken on a link in a cycle where ``s_link_valid`` and
+``s_link_ready`` of the link are both high. ``s_link_ready`` never depends on
+``s_link_valid`` in the same cycle. Each link has a FIFO of 4 words, and its
+ready is high while the FIFO has room. Every taken word is counted in
+``LINK_RECEIVED``, whatever becomes of it.
+
+4.7 Receive lanes
+-----------------
+
+A cell leaves on a lane in a cycle where ``m_rx_valid`` and ``m_rx_ready`` of
+the lane are both high. ``m_rx_valid`` never depends on ``m_rx_ready`` in the
+same cycle, and a presented cell is held until it is taken. The cells of one
+source leave in sequence order: a cell is taken no earlier than every older
+cell of its source, and when two cells of one source are taken in one cycle,
+the lane 0 cell is the older. The order between sources is free. Section 10
+gives the exact presentation rule of the two lanes.
+
+5. Link words and messages
+==========================
+
+5.1 Word format
+---------------
+
+Every link word is one message. The fields of a word are listed below from
+bit 0. ``HEADER_W`` is ``2 + 2 x NODE_W``, and body offsets count from bit
+``HEADER_W``. Body bits that a message does not use are zero when sent and
+ignored when received.
+
+.. table:: Link word fields
+
+   =======  =======  ===============================  ======================================
+   Message  Field    Bits                             Content
+   =======  =======  ===============================  ======================================
+   all      TYPE     [1:0]                            0 none, 1 DATA, 2 CREDIT, 3 STATUS
+   all      SRC      [2 +: NODE_W]                    Sending node
+   all      DST      [2 + NODE_W +: NODE_W]           Receiving node
+   DATA     SEQ      body [15:0]                      Sequence number
+   DATA     EOP      body [16]                        Last cell of a packet
+   DATA     PAYLOAD  body [17 +: DATA_W]              Payload word
+   CREDIT   LIMIT    body [15:0]                      Credit limit, absolute
+   CREDIT   BASE     body [31:16]                     Base sequence number, with ACK
+   CREDIT   ACK      body [32]                        Reply to an INIT
+   CREDIT   RESYNC   body [33]                        The flow is down at the receiver
+   STATUS   NUMBER   body [15:0]                      Status number, absolute
+   STATUS   SENT     body [31:16]                     Sent count, absolute
+   STATUS   BACKLOG  body [47:32]                     Backlog in cells
+   STATUS   INIT     body [48]                        Start of a flow
+   =======  =======  ===============================  ======================================
+
+5.2 Counts
+----------
+
+Every sequence number and count in a message is a 16-bit absolute count.
+Count ``a`` is newer than count ``b`` when ``(a - b) mod 2^16`` is from 1 to
+``2^15``. A lost or repeated message is healed by the next one, because each
+carries the whole count rather than a change. The sequence number of a data
+cell is the flow's sent count when it was sent.
+
+5.3 Message summary
+-------------------
+
+The three messages and their use are listed below.
+
+.. table:: Messages
+
+   =======  ======================  ===================================================
+   Message  From, to                Use
+   =======  ======================  ===================================================
+   DATA     source to destination   One cell of the flow
+   CREDIT   destination to source   The granted count as the new limit, the reply to an
+                                    INIT, or a request to restart the flow
+   STATUS   source to destination   Sent count and backlog, or the start of a flow
+   =======  ======================  ===================================================
+
+6. Flows
+========
+
+6.1 Sender
+----------
+
+The sender side of each flow keeps the state of the table below per
+destination ``d``. Everything is zero after a core reset.
+
+.. table:: Sender state per destination
+
+   ================  ==========================================================
+   State             Meaning
+   ================  ==========================================================
+   ``TX_STATE``      DOWN, INIT, WAIT or UP
+   ``LIMIT``         Credit limit received
+   ``SENT``          Cells sent
+   ``PENDING``       Credit pulses still owed to the upstream
+   ``BACKLOG``       Last backlog reported by the upstream
+   ``STATUS_NUM``    Number of the last STATUS sent
+   timer             Quiet time in DOWN, wait time in WAIT
+   ================  ==========================================================
+
+The transitions are listed below. A flow to the node's own number never
+leaves DOWN.
+
+.. table:: Sender transitions
+
+   ==========  ====================================  ======================================================
+   State       Event                                 Action
+   ==========  ====================================  ======================================================
+   any         peer disabled or node not active      DOWN at once, timer loaded with ``QUIET_TIME``
+   DOWN        timer run out, peer enabled, node     INIT, and STATUS with INIT sent at once
+               active
+   INIT        a refresh period since the last INIT  STATUS with INIT sent again
+   INIT, WAIT  CREDIT with ACK                       WAIT, ``SENT`` = BASE, ``LIMIT`` = LIMIT, the timer
+                                                     loaded with ``QUIET_TIME`` on entry to WAIT only
+   WAIT        CREDIT without ACK, LIMIT newer       ``LIMIT`` = LIMIT
+   WAIT        timer run out                         UP, ``PENDING`` = ``LIMIT - SENT``, ``m_dest_up``
+                                                     rises
+   UP          CREDIT, LIMIT newer than ``LIMIT``    ``PENDING`` += LIMIT - ``LIMIT``, ``LIMIT`` = LIMIT
+                                                     (with or without ACK)
+   UP          CREDIT with RESYNC                    DOWN, timer loaded with ``QUIET_TIME``
+   DOWN, INIT  CREDIT without ACK                    ignored
+   DOWN        CREDIT with ACK                       ignored
+   not UP      CREDIT with RESYNC                    ignored
+   ==========  ====================================  ======================================================
+
+Leaving UP clears ``PENDING`` and lowers ``m_dest_up``. A flow that goes down
+for any reason waits the quiet time before its next INIT, so that its data of
+the old flow has left the fabric before the receiver restarts the window. The
+wait in WAIT keeps a repeated INIT, sent before the ACK arrived, from reaching
+the receiver after the first data cell of the new flow.
+
+6.2 Receiver
+------------
+
+The receiver side keeps the state of the table below per source ``s``, in the
+reorder unit and the credit scheduler. Everything is zero after a core reset.
+
+.. table:: Receiver state per source
+
+   ================  ==========================================================
+   State             Meaning
+   ================  ==========================================================
+   ``RX_STATE``      DOWN or UP
+   ``EXPECTED``      Sequence number of the window head
+   ``GRANTED``       Credits granted, the limit sent in CREDIT messages
+   ``FREED``         Cells released or skipped, always equal to ``EXPECTED``
+   ``REP_SENT``      Sent count last taken from a STATUS
+   ``REP_BACKLOG``   Backlog last taken from a STATUS
+   ``LAST_NUM``      Number of the last STATUS taken
+   window            Occupancy and stored cells of ``[EXPECTED, EXPECTED +
+                     WINDOW)``, and the loss timing of section 8.3
+   ================  ==========================================================
+
+The transitions are listed below.
+
+.. table:: Receiver transitions
+
+   ========  ======================================  =====================================================
+   State     Event                                   Action
+   ========  ======================================  =====================================================
+   any       peer disabled or node not active        DOWN, the window emptied
+   any       STATUS with INIT                        Window emptied (stored cells dropped and counted as
+                                                     restart drops), ``EXPECTED``, ``GRANTED`` and
+                                                     ``FREED`` kept, ``REP_SENT`` = ``EXPECTED``,
+                                                     ``LAST_NUM`` = NUMBER, ``REP_BACKLOG`` = BACKLOG,
+                                                     UP, and CREDIT with ACK, BASE = ``EXPECTED`` and
+                                                     LIMIT = ``GRANTED``
+   UP        STATUS without INIT, NUMBER newer than  ``LAST_NUM`` = NUMBER, ``REP_SENT`` = SENT,
+             ``LAST_NUM``                            ``REP_BACKLOG`` = BACKLOG
+   UP        STATUS without INIT, NUMBER not newer   ignored
+   UP        DATA                                    classified by section 8.2
+   DOWN      DATA or STATUS without INIT             dropped, counted as a flow-down drop, and CREDIT with
+                                                     RESYNC sent, at most once per refresh period
+   ========  ======================================  =====================================================
+
+The window invariant is ``GRANTED - FREED <= WINDOW`` at the receiver and
+``SENT <= LIMIT`` at the sender, in the newer-than order. Every cell in flight
+or stored then has a sequence number in ``[FREED, FREED + WINDOW)``, and its
+slot ``SEQ mod WINDOW`` is free when it arrives.
+
+6.3 Starting a flow
+-------------------
+
+A flow starts when the sender, in INIT, sends STATUS with INIT. The receiver
+treats every INIT as a restart, empties the window and replies with ACK. The
+numbering continues across a restart instead of starting at zero: the ACK
+carries the receiver's head as BASE and its granted count as LIMIT, and the
+sender continues from there. A CREDIT that the receiver sent before it saw
+the INIT carries at most the granted count of the ACK, so it is not newer
+and is ignored. Counts restart at zero only after a reset of the receiver,
+whose quiet time has emptied the fabric of its old CREDIT messages.
+
+6.4 Restart after a reset or a fault
+------------------------------------
+
+When the receiver restarts (a core reset, a disable or a peer disable), the
+next DATA or STATUS of the old flow finds the receiver flow DOWN and is
+answered with RESYNC. The sender then goes DOWN, waits its quiet time and
+starts the flow again. When the sender restarts, its flow waits the quiet
+time in DOWN and then sends INIT, which the receiver takes in any state. A
+flow is back up within two quiet times plus two refresh periods after a peer
+reset, provided the links deliver.
+
+7. Transmit path
+================
+
+7.1 Policing and numbering
+--------------------------
+
+A cell taken on a transmit lane for destination ``d`` is sent when the flow
+to ``d`` is UP and ``LIMIT - SENT`` is greater than zero. It then takes
+``SENT`` as its sequence number and raises ``SENT`` by one. Two cells to one
+destination in one cycle take consecutive numbers, lane 0 first. With
+exactly one credit left, the lane 0 cell is sent and the lane 1 cell is
+dropped for NO_CREDIT. A cell to a flow that is not UP is dropped for
+FLOW_DOWN. Each taken cell is counted once per destination as sent, NO_CREDIT
+or FLOW_DOWN, and NO_CREDIT sets the sticky error ``NO_CREDIT``.
+
+A cell is policed against the limit and state of its flow as they are at the
+end of the cycle in which it is taken, with every CREDIT whose link handshake
+is at least 4 cycles before the cell's handshake applied. A CREDIT closer
+than that may or may not apply. Because the upstream sends only with a
+credit, and a pulse leaves only after its limit was raised, a cell with a
+credit is never dropped.
+
+7.2 Credit limits and pulses
+----------------------------
+
+A received CREDIT for ``d`` is applied by the rules of section 6.1. When two
+CREDITs for ``d`` arrive in one cycle, the newer LIMIT counts. While the
+flow is UP and ``PENDING`` is not zero, ``m_credit[d]`` is high and
+``PENDING`` falls by one in every cycle. The first pulse of a raise
+leaves at most 6 cycles after the CREDIT's link handshake. Each destination
+pulses on its own, so several destinations can pulse in one cycle.
+
+7.3 STATUS messages
+-------------------
+
+A STATUS without INIT is queued for a flow in WAIT or UP when its backlog
+changes between zero and non-zero, when ``SENT`` or ``BACKLOG`` has moved by
+at least ``STATUS_STEP`` since the last STATUS, and at least once per refresh
+period (``REFRESH_PERIOD``). A STATUS with INIT is sent in INIT as section
+6.1 gives. Each STATUS carries the flow's next status number, its ``SENT``
+and ``BACKLOG``. At most one STATUS leaves per cycle, and the flows with a
+STATUS queued are served round robin.
+
+7.4 Placement on the links
+--------------------------
+
+Each cycle link transmit places at most one CREDIT, one STATUS and two data
+cells, each on a different output register that is free (empty, or taken in
+this cycle) and whose link is usable. Control messages are placed first.
+Data cells are spread over the links by a rotating link pointer, so that every
+usable link carries its share. Which link carries a message is free, and the
+receiver must take any message on any link. A data cell is placed at most 4
+cycles after its transmit handshake when a link register is free.
+
+8. Receive path
+===============
+
+8.1 Checks
+----------
+
+Link receive drops a word whose check error is set, counted per link in
+``LINK_CHECK_ERROR``, because its header cannot be trusted. It drops a word
+whose TYPE is 0, whose DST is not the node's number or whose SRC is the
+node's own number, counted per link in ``LINK_HEADER_ERROR``. While the node
+is not active, every word is dropped without another count. Each cycle up to
+two DATA cells go to the reorder unit, and up to two control messages, at
+most one of them a STATUS, go to the sender side (CREDIT) and the credit
+scheduler (STATUS). The links are served round robin, so that no link
+starves.
+
+8.2 Classification
+------------------
+
+A DATA cell from source ``s`` with sequence number ``q`` is classified as
+below, with ``d = (q - EXPECTED) mod 2^16``. A dropped cell is counted per
+source by its cause.
+
+.. table:: Classification of a DATA cell
+
+   ===============================  =============  ================================
+   Condition                        Outcome        Note
+   ===============================  =============  ================================
+   ``RX_STATE`` is DOWN             FLOW_DOWN      RESYNC, section 6.2
+   ``d < WINDOW``, slot empty       stored
+   ``d < WINDOW``, slot held        DUPLICATE
+   ``d >= 2^15``                    STALE          Older than the head
+   otherwise                        OUT_OF_WINDOW  Sticky error ``OUT_OF_WINDOW``
+   ===============================  =============  ================================
+
+A sender that keeps within its credits cannot cause OUT_OF_WINDOW. A cell
+that arrives after its number was skipped as lost is STALE.
+
+8.3 Loss timing
+---------------
+
+A lost cell leaves a gap at the head of its window. A sequence number is
+known to be sent once a later cell of the window is stored, or once
+``REP_SENT`` is newer than it. A missing head is skipped, counted LOST and
+freed only after it has been known to be sent for at least ``LOSS_TIMEOUT``
+cycles, measured from the moment it became known and not from the moment an
+earlier gap did. It is skipped no later than ``2 x LOSS_TIMEOUT + 8`` cycles
+after it became known, while the consumer takes cells. Cells sprayed after a
+loss can still be in flight when the first gap expires, so the timeout of
+each number runs on its own. At most one head is skipped per cycle in the
+whole block. ``LOSS_TIMEOUT`` must exceed ``D_MAX``. Section 10 gives the
+mechanism.
+
+8.4 Receive lanes
+-----------------
+
+The head of a window is released on a receive lane once it is stored. Every
+release and every skip raises ``FREED`` by one. A cell that arrives in order
+leaves at most 8 cycles after its link handshake, when the consumer is ready
+and no older cell waits. A stalled consumer stops the releases, so ``FREED``
+stops, the credit scheduler's room falls to zero and the sources stop
+receiving credits. No cell is lost.
+
+9. Credit scheduler
+===================
+
+9.1 Grants
+----------
+
+Each cycle the credit scheduler makes at most one grant. A source is eligible
+when its flow is UP, its demand ``REP_BACKLOG - (GRANTED - REP_SENT)`` is
+above zero, its room ``WINDOW - (GRANTED - FREED)`` is above zero and the rate
+bucket holds at least one cell. The winner among eligible sources is chosen
+by deficit round robin with a weight per source (``WEIGHT[s]``), and it is
+granted ``min(QUANTUM, demand, room, tokens)`` cells, which raises
+``GRANTED``. A source of weight 0 is never granted. ``QUANTUM`` is at least
+4, so one source granted every other cycle still gets 2 cells per cycle.
+
+The rate bucket holds tokens in 1/256 of a cell. It gains ``RATE`` tokens
+per cycle up to ``BUCKET_DEPTH`` cells, and a grant of ``g`` cells takes
+``256 x g``. ``RATE`` is at most 512 (2.0 cells per cycle).
+
+The exact order of grants is not visible at the ports and is free within
+these rules. The testbench checks the window invariant, that no grant takes
+``GRANTED - REP_SENT`` above the last backlog taken, that the cells granted
+over any interval of ``n`` cycles are at most ``RATE x n / 256`` plus the
+bucket depth, and the shares of section 13.
+
+9.2 CREDIT messages
+-------------------
+
+A CREDIT with the new ``GRANTED`` as LIMIT is queued for each source whose
+``GRANTED`` changed, and for every flow that is UP at least once per refresh
+period. An ACK is queued on every INIT, and a RESYNC as section 6.2 gives.
+At most one CREDIT leaves per cycle.
+
+10. Reorder pipeline
+====================
+
+The reorder unit keeps per source ``EXPECTED``, a ``WINDOW``-bit occupancy map
+and the loss-timing state in flops, and the stored cells in a slot memory of
+``NUM_NODES x WINDOW`` entries in four banks selected by the low two bits of
+the sequence number. Two writes or two reads in one bank in one cycle are
+resolved inside the unit and never drop a cell.
+
+11. Registers
+=============
+
+The configuration, status, counter and error registers are reached through
+the APB4 port. Their names in this document (for example ``QUIET_TIME`` or
+``LINK_DISCARDED``) are those of the register map, and software sees the map
+in the C header ``sw/ick_fab_regs.h``.
+
+12. Requests that meet
+======================
+
+The outcome wherever two requests meet on one flow, slot or link is listed
+below.
+
+.. table:: Requests that meet
+
+   ======================================================  ======================================================
+   Case                                                    Outcome
+   ======================================================  ======================================================
+   Two transmit cells to one destination in one cycle      Consecutive numbers, lane 0 first; with one credit left
+                                                           lane 1 is NO_CREDIT
+   Two CREDITs for one destination in one cycle            The newer LIMIT counts, the other is not newer
+   A CREDIT and a transmit to one destination in a cycle   The cell is policed as section 7.1 gives
+   A STATUS and a grant for one source in one cycle        Both apply. The grant is sized from the demand before
+                                                           the STATUS, and the next grant sees the STATUS
+   Two arrivals of one source in one cycle                 Both classified against the same head, lane 0 first;
+                                                           two arrivals of one number store the lane 0 cell and
+                                                           drop the lane 1 cell as DUPLICATE
+   An arrival of the head in the cycle it is skipped       Section 10
+   An arrival, a release, a skip and a flush of one        Section 10
+   source in one cycle
+   A link going down with a word in its register           The word is discarded and counted, section 4.5
+   STATUS with INIT while the window holds cells           The cells are dropped as restart drops
+   ======================================================  ======================================================
+
+13. Latencies and targets
+=========================
+
+The latencies below hold with the links free and the consumer ready.
+
+.. table:: Latencies
+
+   ==================================================  ============
+   Path                                                Cycles
+   ==================================================  ============
+   Transmit handshake to ``m_link_valid`` with the     at most 4
+   cell
+   Link handshake of an in-order cell to its receive   at most 8
+   lane
+   Link handshake of a CREDIT to its first pulse       at most 6
+   ==================================================  ============
+
+The targets of the block are listed below. The test that measures each is
+given in the Ickworth Cell-Fabric Interface Verification Plan.
+
+.. table:: Targets
+
+   ======================================================  ======================================================
+   Figure                                                  Target
+   ======================================================  ======================================================
+   Transmit lanes, random destinations, upstream holding   both lanes accept on 100% of cycles
+   credits, four links taking a word per cycle
+   Receive lanes, 8 sources at full credit rate, fabric    both lanes deliver on at least 99% of cycles in steady
+   delay 20 to 80 cycles per cell over 4 links, consumer   state
+   ready
+   Latency                                                 as the latency table
+   Credit shares, four sources backlogged, weights         each source's delivered share within 2% of its weight
+   1:2:4:8, egress rate 1.5 cells per cycle                share over 20,000 cycles
+   One flow alone, fabric delay 20 to 80 cycles            at least 0.95 cells per cycle delivered
+   Egress rate 1.0 and 1.5 cells per cycle                 delivered rate within 1% of the configured rate
+   Order and loss                                          every delivered cell in sequence order per flow,
+                                                           delivered once; a cell is missing only when the fabric
+                                                           lost it, and is then counted LOST exactly once
+   Window                                                  no OUT_OF_WINDOW drop in any run without injected
+                                                           protocol faults
+   Recovery                                                a lost cell skipped no earlier than the timeout and
+                                                           within twice the timeout plus 8 cycles of its gap
+                                                           becoming known; a lost CREDIT or STATUS healed within
+                                                           one refresh period; a flow back up within two quiet
+                                                           times plus two refresh periods after a peer reset
+   ======================================================  ======================================================
