@@ -13,7 +13,7 @@ EQUIV          := eqcheck
 TEST_RUN       := tools/run_tests
 SYNTH_RUN      := tools/synth
 PNR_RUN        := tools/pnr
-ELAB_RUN       := $(SYNTH) lint --top ick_tm --rules chip --no-latches
+ELAB_RUN       := $(SYNTH) lint --rules chip --no-latches
 ELAB_MACROS    := --ours syn/models/fakeregfile_64x64.v
 
 # -----------------------------------------------------------------------------
