@@ -33,13 +33,24 @@ check-tools:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-# Each shipped build is linted: product and layout sizes, with and without
-# the register-file macros.
-LINT_BUILDS    := product layout product-macros layout-macros
-LINT_ARGS_product        :=
-LINT_ARGS_layout         := $(LAYOUT_PARAMS)
-LINT_ARGS_product-macros := +define+ICK_USE_MACROS $(MACRO_MODEL)
-LINT_ARGS_layout-macros  := +define+ICK_USE_MACROS $(MACRO_MODEL) $(LAYOUT_PARAMS)
+# Each shipped build is linted: the traffic manager at product and layout
+# sizes and the fabric interface at product size, each with and without the
+# register-file macros. A build is <block>-<variant>.
+FAB_LIST       := rtl/fab/ick_fab.f
+LINT_BUILDS    := tm-product tm-layout tm-product-macros tm-layout-macros \
+                  fab-product fab-product-macros
+LINT_TOP_tm    := ick_tm
+LINT_TOP_fab   := ick_fab
+LINT_LIST_tm   := $(RTL_LIST)
+LINT_LIST_fab  := $(FAB_LIST)
+LINT_ARGS_tm-product        :=
+LINT_ARGS_tm-layout         := $(LAYOUT_PARAMS)
+LINT_ARGS_tm-product-macros := +define+ICK_USE_MACROS $(MACRO_MODEL)
+LINT_ARGS_tm-layout-macros  := +define+ICK_USE_MACROS $(MACRO_MODEL) $(LAYOUT_PARAMS)
+LINT_ARGS_fab-product        :=
+LINT_ARGS_fab-product-macros := +define+ICK_USE_MACROS $(MACRO_MODEL)
+
+lint_block = $(word 1,$(subst -, ,$(1)))
 
 # A failed build leaves its name as the last line of its log.
 lint_report = failed=""; \
@@ -58,16 +69,18 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@mkdir -p build/lint
 	@$(foreach build,$(LINT_BUILDS), \
-	  verilator --lint-only --quiet -Wall --top-module ick_tm syn/lint_waivers.vlt \
-	    -f $(RTL_LIST) $(LINT_ARGS_$(build)) >build/lint/verilator-$(build).log 2>&1 \
+	  verilator --lint-only --quiet -Wall --top-module $(LINT_TOP_$(call lint_block,$(build))) \
+	    syn/lint_waivers.vlt -f $(LINT_LIST_$(call lint_block,$(build))) $(LINT_ARGS_$(build)) \
+	    >build/lint/verilator-$(build).log 2>&1 \
 	    || echo "$(build)" >>build/lint/verilator-$(build).log & ) wait
 	@$(call lint_report,verilator)
 
 lint-slang:
 	@mkdir -p build/lint
 	@$(foreach build,$(LINT_BUILDS), \
-	  slang --quiet --top ick_tm -Wextra -Werror -f syn/slang_waivers.f \
-	    -f $(RTL_LIST) $(LINT_ARGS_$(build)) >build/lint/slang-$(build).log 2>&1 \
+	  slang --quiet --top $(LINT_TOP_$(call lint_block,$(build))) -Wextra -Werror \
+	    -f syn/slang_waivers.f -f $(LINT_LIST_$(call lint_block,$(build))) $(LINT_ARGS_$(build)) \
+	    >build/lint/slang-$(build).log 2>&1 \
 	    || echo "$(build)" >>build/lint/slang-$(build).log & ) wait
 	@$(call lint_report,slang)
 
@@ -89,10 +102,14 @@ test:
 # Elaboration check
 # -----------------------------------------------------------------------------
 elab:
-	@echo "elaboration: product"
-	@$(ELAB_RUN) -f $(RTL_LIST)
-	@echo "elaboration: product with macros"
-	@$(ELAB_RUN) -D ICK_USE_MACROS $(ELAB_MACROS) -f $(RTL_LIST)
+	@echo "elaboration: traffic manager, product"
+	@$(ELAB_RUN) --top ick_tm -f $(RTL_LIST)
+	@echo "elaboration: traffic manager, product with macros"
+	@$(ELAB_RUN) --top ick_tm -D ICK_USE_MACROS $(ELAB_MACROS) -f $(RTL_LIST)
+	@echo "elaboration: fabric interface, product"
+	@$(ELAB_RUN) --top ick_fab -f $(FAB_LIST)
+	@echo "elaboration: fabric interface, product with macros"
+	@$(ELAB_RUN) --top ick_fab -D ICK_USE_MACROS $(ELAB_MACROS) -f $(FAB_LIST)
 
 # -----------------------------------------------------------------------------
 # Synthesis
