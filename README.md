@@ -49,7 +49,8 @@ written in Verilog-2005 for 400 MHz on ASAP7, with a SystemVerilog testbench.
 
 ## Release
 
-Release 1.0 holds the whole block of the requirements: unicast and
+Release 1.0 of the traffic manager is the tree of commit `0ad6ed9`
+(`git log 0ad6ed9` in any clone). It holds the whole block of the requirements: unicast and
 multicast traffic, dynamic-threshold and static admission per queue,
 lossless priorities with pause and headroom, strict priority over DWRR on
 MAC credits, live reconfiguration through the APB4 port, drop counters and
@@ -57,8 +58,9 @@ watermarks. Every make target was run on it. The layout of the 4,096-cell
 build routes every net with no router violation and meets setup and hold at
 the WC and BC corners, its routed netlist is equivalent to the RTL, and the
 synthesized netlist passes the first top-level test from X. No data
-corruption, loss or hang is known at any size the specification allows. The
-tree is tagged `v1.0`.
+corruption, loss or hang is known at any size the specification allows.
+Later commits keep the traffic manager's RTL unchanged unless the README says
+otherwise.
 
 ## Documents
 
