@@ -8,5 +8,8 @@ rtl/fab/ick_fab_link_rx.v
 rtl/fab/ick_fab_tx_flow.v
 rtl/fab/ick_fab_reorder.v
 rtl/fab/ick_fab_credit_sched.v
+rtl/fab/ick_fab_registers_counter.v
+rtl/fab/ick_fab_registers_counters.v
+rtl/fab/ick_fab_registers_config.v
 rtl/fab/ick_fab_registers.v
 rtl/fab/ick_fab.v
