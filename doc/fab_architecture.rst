@@ -91,5 +91,110 @@ The receive path is ``ick_fab_link_rx`` followed by ``ick_fab_reorder``.
 6. Registers
 ============
 
+6.1 Structure
+-------------
+
 ``ick_fab_registers`` holds the configuration, counters and status in the
-core domain and reaches the APB port through the shared slave and crossing.
+core domain and reaches the APB port through the shared slave
+``ick_apb_slave`` and two ``ick_sync`` crossings, as the traffic manager's
+registers do. It is built from the modules below.
+
+.. table:: Register modules
+
+   ==========================  ===================================================
+   Module                      Contents
+   ==========================  ===================================================
+   ick_fab_registers           APB slave, request synchronizers, core responder
+   ick_fab_registers_config    Configuration, weights, status words, sticky errors
+   ick_fab_registers_counters  Event decode, counter array, counter read select
+   ick_fab_registers_counter   One 32-bit counter with its increment register
+   ==========================  ===================================================
+
+6.2 Crossing and responder
+--------------------------
+
+The APB slave raises ``req`` with the request held, and the request crosses
+through two-stage synchronizers that have no reset, so that a request met
+during a core reset is still answered. The responder in the core domain
+takes the synchronized request one cycle after ``req_sync`` rises, once every
+bit has settled, and raises the access strobe ``access_valid`` for one cycle.
+That cycle is the served cycle. Every target answers two cycles later, and
+the responder then raises ``ack`` with the read data and the error, holds
+them until ``req_sync`` falls, and returns to idle.
+
+While the unit's ``rst_n`` is low the responder answers every request with
+an error and read data zero, except that a response already up is held,
+because the APB side may be sampling it. A request served before the reset
+but not yet answered is therefore answered with an error. The unit's
+``rst_n`` is the registered copy from the top level, so an access answered at
+the first edge of a core reset completes normally.
+
+6.3 Access pipeline
+-------------------
+
+An access moves through the stages below, counted from the served cycle
+``a``.
+
+.. table:: Access stages
+
+   =========  =========================================================================
+   Cycle      Action
+   =========  =========================================================================
+   ``a``      ``access_valid``; each target decodes the offset and registers it, and
+              the counter targets register their one-hot clear selects
+   ``a + 1``  Configuration write and rule check on the strobed word, counter clear,
+              sticky-flag clear, read select registered with hit and refusal
+   ``a + 2``  Responder takes the response and raises ``ack``
+   =========  =========================================================================
+
+A configuration field drives the other units from cycle ``a + 2``. A status
+read returns the inputs of cycle ``a`` (``node_active``, ``link_up``,
+``tx_flow_state`` and ``rx_flow_up`` are registered on entry).
+
+6.4 Counters
+------------
+
+The 340 counters at product size (7 per source, 3 per destination and 5 per
+link) are kept in flops, one ``ick_fab_registers_counter`` each. Every
+counter can change in every cycle, and up to 29 of them change in one cycle
+at product size. A RAM behind ``ick_ram_1r1w`` serves one read-modify-write
+per cycle, so it would need an accumulator per counter in flops and a sweep
+that folds them into the RAM, as the traffic manager's drop counters do, plus
+forwarding for a counter that is in flight when it is read or cleared. The
+10,880 bits then go to three register-file macros while the accumulators and
+the sweep stay in flops. Kept in flops, each count is exact in every cycle,
+a read needs no sweep and a clear needs no forwarding.
+
+Each counter registers its increment and adds it in the next cycle, so an
+event presented in cycle ``e`` is in the count from cycle ``e + 2``. The
+increment of a per-source counter is decoded from both lanes in one cycle,
+so two drops and a flow-down STATUS of one source add 3 at once, and a flush
+adds ``flushed_cells`` (up to ``WINDOW``). The read select in cycle ``a + 1``
+therefore returns every event of the cycles before the served cycle ``a``.
+A clear in cycle ``a + 1`` loads the increment register instead of the sum,
+which drops exactly those events and keeps the event of cycle ``a``. The
+clear is selected after the adder, so it stays off the carry path.
+
+The sticky-error events are registered in the same way, so that a flag and a
+counter read in one access agree. A flag is set by an event of cycle ``e``
+from cycle ``e + 2``, and an event in the cycle that a clear takes effect
+keeps its flag set. An event presented while the unit's ``rst_n`` is low, or
+in the cycle before it falls, is lost with the counts.
+
+6.5 Figures
+-----------
+
+The unit synthesized alone at 400 MHz on the ASAP7 slow corner gives the
+figures below.
+
+.. table:: Synthesis of ick_fab_registers
+
+   ===================================  ==============================
+   Figure                               Value
+   ===================================  ==============================
+   Flip-flops                           12,768
+   Cells                                63,304
+   Area                                 8,280 um2
+   Worst slack, layout estimate         +817 ps
+   Worst path                           32-bit add of a restart counter
+   ===================================  ==============================

@@ -36,49 +36,49 @@ the built size is not in the map.
 
 .. table:: Register map
 
-   =================  ====================  ======  ==========  ====================================================
-   Offset             Register              Access  Reset       Fields
-   =================  ====================  ======  ==========  ====================================================
-   0x0000             ID                    RO      0x49434602  [31:0] block identifier
-   0x0004             STATUS                RO      0           [0] NODE_ACTIVE, [1] NODE_ENABLED
-   0x0008             ERROR                 RW1C    0           [0] OUT_OF_WINDOW, [1] NO_CREDIT,
-                                                                [2] LINK_DISCARDED
-   0x0010             LINK_UP               RO      ``link_up`` [NUM_LINKS-1:0] ``link_up`` of each link
-   0x0014             RX_FLOW_UP            RO      0           [NUM_NODES-1:0] receiver flow of each source is UP
-   0x0018 + 0x4 w     TX_FLOW_STATE[w]      RO      0           [2i+1:2i] ``TX_STATE`` of destination 16 w + i,
-                                                                i from 0 to 15
-   0x0100             NODE_CONTROL          RW      0           [0] ENABLE
-   0x0104             NODE_ID               RW      0           [NODE_W-1:0] number of this node
-   0x0108             PEER_ENABLE           RW      all ones    [NUM_NODES-1:0] peer enable per node
-   0x010C             LINK_ENABLE           RW      all ones    [NUM_LINKS-1:0] link enable per link
-   0x0110             QUANTUM               RW      8           [7:0] grant quantum in cells, at least 4
-   0x0114             RATE                  RW      0x200       [9:0] egress rate in 1/256 cell per cycle,
-                                                                at most 512
-   0x0118             BUCKET_DEPTH          RW      64          [15:0] rate bucket depth in cells
-   0x011C             LOSS_TIMEOUT          RW      4096        [15:0] loss timeout in core cycles
-   0x0120             QUIET_TIME            RW      4096        [15:0] quiet time in core cycles
-   0x0124             REFRESH_PERIOD        RW      1024        [15:0] refresh period in core cycles, at least 64
-   0x0128             STATUS_STEP           RW      32          [15:0] STATUS step in cells, at least 1
-   0x0200 + 0x4 s     WEIGHT[s]             RW      1           [7:0] deficit round robin weight of source ``s``
-   0x1000 + 0x20 s    RX_DELIVERED[s]       RW      0           [31:0] cells of ``s`` released on a receive lane
-   0x1004 + 0x20 s    RX_LOST[s]            RW      0           [31:0] missing heads of ``s`` skipped as LOST
-   0x1008 + 0x20 s    RX_STALE[s]           RW      0           [31:0] arrivals of ``s`` dropped as STALE
-   0x100C + 0x20 s    RX_DUPLICATE[s]       RW      0           [31:0] arrivals of ``s`` dropped as DUPLICATE
-   0x1010 + 0x20 s    RX_OUT_OF_WINDOW[s]   RW      0           [31:0] arrivals of ``s`` dropped as OUT_OF_WINDOW
-   0x1014 + 0x20 s    RX_FLOW_DOWN[s]       RW      0           [31:0] DATA and STATUS of ``s`` dropped while its
-                                                                receiver flow was DOWN
-   0x1018 + 0x20 s    RX_RESTART[s]         RW      0           [31:0] stored cells of ``s`` dropped when its
-                                                                window was emptied
-   0x2000 + 0x10 d    TX_SENT[d]            RW      0           [31:0] transmit cells to ``d`` sent
-   0x2004 + 0x10 d    TX_NO_CREDIT[d]       RW      0           [31:0] transmit cells to ``d`` dropped for NO_CREDIT
-   0x2008 + 0x10 d    TX_FLOW_DOWN[d]       RW      0           [31:0] transmit cells to ``d`` dropped for FLOW_DOWN
-   0x3000 + 0x20 k    LINK_SENT[k]          RW      0           [31:0] words sent on link ``k``
-   0x3004 + 0x20 k    LINK_RECEIVED[k]      RW      0           [31:0] words taken from link ``k``
-   0x3008 + 0x20 k    LINK_CHECK_ERROR[k]   RW      0           [31:0] words of link ``k`` dropped for a check
-                                                                error
-   0x300C + 0x20 k    LINK_HEADER_ERROR[k]  RW      0           [31:0] words of link ``k`` dropped for their header
-   0x3010 + 0x20 k    LINK_DISCARDED[k]     RW      0           [31:0] words discarded when link ``k`` went down
-   =================  ====================  ======  ==========  ====================================================
+   =================  ====================  ======  ============  ====================================================
+   Offset             Register              Access  Reset         Fields
+   =================  ====================  ======  ============  ====================================================
+   0x0000             ID                    RO      0x49434602    [31:0] block identifier
+   0x0004             STATUS                RO      0             [0] NODE_ACTIVE, [1] NODE_ENABLED
+   0x0008             ERROR                 RW1C    0             [0] OUT_OF_WINDOW, [1] NO_CREDIT,
+                                                                  [2] LINK_DISCARDED
+   0x0010             LINK_UP               RO      ``link_up``   [NUM_LINKS-1:0] ``link_up`` of each link
+   0x0014             RX_FLOW_UP            RO      0             [NUM_NODES-1:0] receiver flow of each source is UP
+   0x0018 + 0x4 w     TX_FLOW_STATE[w]      RO      0             [2i+1:2i] ``TX_STATE`` of destination 16 w + i,
+                                                                  i from 0 to 15
+   0x0100             NODE_CONTROL          RW      0             [0] ENABLE
+   0x0104             NODE_ID               RW      0             [NODE_W-1:0] number of this node
+   0x0108             PEER_ENABLE           RW      all ones      [NUM_NODES-1:0] peer enable per node
+   0x010C             LINK_ENABLE           RW      all ones      [NUM_LINKS-1:0] link enable per link
+   0x0110             QUANTUM               RW      8             [7:0] grant quantum in cells, at least 4
+   0x0114             RATE                  RW      0x200         [9:0] egress rate in 1/256 cell per cycle,
+                                                                  at most 512
+   0x0118             BUCKET_DEPTH          RW      64            [15:0] rate bucket depth in cells
+   0x011C             LOSS_TIMEOUT          RW      4096          [15:0] loss timeout in core cycles
+   0x0120             QUIET_TIME            RW      4096          [15:0] quiet time in core cycles
+   0x0124             REFRESH_PERIOD        RW      1024          [15:0] refresh period in core cycles, at least 64
+   0x0128             STATUS_STEP           RW      32            [15:0] STATUS step in cells, at least 1
+   0x0200 + 0x4 s     WEIGHT[s]             RW      1             [7:0] deficit round robin weight of source ``s``
+   0x1000 + 0x20 s    RX_DELIVERED[s]       RW      0             [31:0] cells of ``s`` released on a receive lane
+   0x1004 + 0x20 s    RX_LOST[s]            RW      0             [31:0] missing heads of ``s`` skipped as LOST
+   0x1008 + 0x20 s    RX_STALE[s]           RW      0             [31:0] arrivals of ``s`` dropped as STALE
+   0x100C + 0x20 s    RX_DUPLICATE[s]       RW      0             [31:0] arrivals of ``s`` dropped as DUPLICATE
+   0x1010 + 0x20 s    RX_OUT_OF_WINDOW[s]   RW      0             [31:0] arrivals of ``s`` dropped as OUT_OF_WINDOW
+   0x1014 + 0x20 s    RX_FLOW_DOWN[s]       RW      0             [31:0] DATA and STATUS of ``s`` dropped while its
+                                                                  receiver flow was DOWN
+   0x1018 + 0x20 s    RX_RESTART[s]         RW      0             [31:0] stored cells of ``s`` dropped when its
+                                                                  window was emptied
+   0x2000 + 0x10 d    TX_SENT[d]            RW      0             [31:0] transmit cells to ``d`` sent
+   0x2004 + 0x10 d    TX_NO_CREDIT[d]       RW      0             [31:0] transmit cells to ``d`` dropped for NO_CREDIT
+   0x2008 + 0x10 d    TX_FLOW_DOWN[d]       RW      0             [31:0] transmit cells to ``d`` dropped for FLOW_DOWN
+   0x3000 + 0x20 k    LINK_SENT[k]          RW      0             [31:0] words sent on link ``k``
+   0x3004 + 0x20 k    LINK_RECEIVED[k]      RW      0             [31:0] words taken from link ``k``
+   0x3008 + 0x20 k    LINK_CHECK_ERROR[k]   RW      0             [31:0] words of link ``k`` dropped for a check
+                                                                  error
+   0x300C + 0x20 k    LINK_HEADER_ERROR[k]  RW      0             [31:0] words of link ``k`` dropped for their header
+   0x3010 + 0x20 k    LINK_DISCARDED[k]     RW      0             [31:0] words discarded when link ``k`` went down
+   =================  ====================  ======  ============  ====================================================
 
 Each counter wraps, is not changed by a read and is cleared by a write. The
 words at ``0x101C + 0x20 s``, ``0x200C + 0x10 d`` and ``0x3014`` to
