@@ -85,8 +85,17 @@ module tb_registers #(
   reg rst_n = 1'b0;
   reg presetn = 1'b0;
 
+  // The APB clock may be as fast as the core clock, never faster
+  realtime pclk_half = 3.65ns;
+
+  initial begin
+    real half_ns;
+    if ($value$plusargs("PCLK_HALF_NS=%f", half_ns)) pclk_half = half_ns * 1ns;
+    $display("APB clock half period %0.2f ns", pclk_half / 1ns);
+  end
+
   always #1.25 clk = ~clk;
-  always #3.65 pclk = ~pclk;
+  always #(pclk_half) pclk = ~pclk;
 
   // ---------------------------------------------------------------------------
   // Device under test
