@@ -94,7 +94,6 @@ module ick_fab_registers_counters #(
                   ({1'b0, link_index} < LINK_COUNT) && (link_slot < LINK_COUNTERS);
 
   reg decode_valid_reg;
-  reg decode_clear_reg;
   reg [GROUP_W-1:0] decode_group_reg;
   reg [ROW_W-1:0] decode_index_reg;
   reg [SLOT_W-1:0] decode_slot_reg;
@@ -102,14 +101,12 @@ module ick_fab_registers_counters #(
   always @(posedge clk) begin
     if (!rst_n) begin
       decode_valid_reg <= 1'b0;
-      decode_clear_reg <= 1'b0;
       decode_group_reg <= GROUP_NONE;
       decode_index_reg <= {ROW_W{1'b0}};
       decode_slot_reg  <= {SLOT_W{1'b0}};
     end else begin
       decode_valid_reg <= access_valid;
       if (access_valid) begin
-        decode_clear_reg <= access_write && (access_wmask != 32'd0);
         if (!aligned) decode_group_reg <= GROUP_NONE;
         else if (rx_hit) decode_group_reg <= GROUP_RX;
         else if (tx_hit) decode_group_reg <= GROUP_TX;
@@ -378,7 +375,7 @@ module ick_fab_registers_counters #(
       resp_data_reg <= 32'd0;
     end else begin
       resp_hit_reg  <= decode_hit;
-      resp_data_reg <= (decode_hit && !decode_clear_reg) ? count_word : 32'd0;
+      resp_data_reg <= decode_hit ? count_word : 32'd0;
     end
   end
 
