@@ -128,6 +128,13 @@ task automatic test_byte_strobes;
     if ($urandom_range(2) == 0) read(addr, "read");
     else access (1'b1, addr, $urandom, 4'($urandom), "strobed write");
   end
+  // Every byte lane of the one full-width field
+  for (int lane = 0; lane < 4; lane++) begin
+    access (1'b1, 16'h0108, $urandom, 4'(1 << lane), "PEER_ENABLE byte lane");
+    read(16'h0108, "PEER_ENABLE after one lane");
+    access (1'b1, 16'h0108, $urandom, 4'($urandom), "PEER_ENABLE random lanes");
+    read(16'h0108, "PEER_ENABLE after random lanes");
+  end
   quiet(4);
   check_outputs("after strobed writes");
   read_all("whole map");
