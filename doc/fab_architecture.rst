@@ -65,10 +65,14 @@ the table says otherwise.
    ``rx_flow_up``         credit_sched, reorder  level           Receiver flow state of every source.
    ``flush_*``            credit_sched, reorder  valid           Empty one source's window, one per cycle.
    ``sent_*``             credit_sched, reorder  valid           Reported sent count of one source, one per cycle.
-   ``release_*``          reorder, credit_sched  valid           One per receive lane handshake.
+   ``free_*``             reorder, credit_sched  valid           One per cell that leaves its window for a receive
+                                                                 lane, in the cycle after it is chosen.
+   ``release_*``          reorder, registers     valid           One per receive lane handshake.
    ``skip_*``             reorder, credit_sched  valid           One missing head skipped as LOST.
    ``drop_*``             reorder, credit_sched  valid           One per dropped arrival, with its cause.
-   ``flushed_*``          reorder, registers     valid           Cells dropped by one flush.
+   ``flushed_*``          reorder, credit_sched  valid           Cells dropped by one flush, and ``EXPECTED`` of
+                                                                 the source once the flush has taken effect. The
+                                                                 registers take the count too.
    ``status_down_*``      credit_sched, regs     valid           A STATUS dropped because its flow was down.
    ``tx_event_*``         tx_flow, registers     valid           Outcome of each transmit lane handshake.
    =====================  =====================  ==============  ===================================================

@@ -359,7 +359,8 @@ reorder unit and the credit scheduler. Everything is zero after a core reset.
    ``RX_STATE``      DOWN or UP
    ``EXPECTED``      Sequence number of the window head
    ``GRANTED``       Credits granted, the limit sent in CREDIT messages
-   ``FREED``         Cells released or skipped, always equal to ``EXPECTED``
+   ``FREED``         Cells that have left the window for a receive lane or
+                     were skipped
    ``REP_SENT``      Sent count last taken from a STATUS
    ``REP_BACKLOG``   Backlog last taken from a STATUS
    ``LAST_NUM``      Number of the last STATUS taken
@@ -376,11 +377,11 @@ The transitions are listed below.
    ========  ======================================  =====================================================
    any       peer disabled or node not active        DOWN, the window emptied
    any       STATUS with INIT                        Window emptied (stored cells dropped and counted as
-                                                     restart drops), ``EXPECTED``, ``GRANTED`` and
-                                                     ``FREED`` kept, ``REP_SENT`` = ``EXPECTED``,
+                                                     restart drops), ``EXPECTED`` and ``GRANTED`` kept,
                                                      ``LAST_NUM`` = NUMBER, ``REP_BACKLOG`` = BACKLOG,
-                                                     UP, and CREDIT with ACK, BASE = ``EXPECTED`` and
-                                                     LIMIT = ``GRANTED``
+                                                     UP. Once the window is empty, ``FREED`` and
+                                                     ``REP_SENT`` = ``EXPECTED``, and CREDIT with ACK,
+                                                     BASE = ``EXPECTED`` and LIMIT = ``GRANTED``
    UP        STATUS without INIT, NUMBER newer than  ``LAST_NUM`` = NUMBER, ``REP_SENT`` = SENT,
              ``LAST_NUM``                            ``REP_BACKLOG`` = BACKLOG
    UP        STATUS without INIT, NUMBER not newer   ignored
@@ -388,6 +389,14 @@ The transitions are listed below.
    DOWN      DATA or STATUS without INIT             dropped, counted as a flow-down drop, and CREDIT with
                                                      RESYNC sent, at most once per refresh period
    ========  ======================================  =====================================================
+
+A cell leaves the window when it is chosen for a receive lane, a few cycles
+before its lane handshake, so ``FREED`` follows ``EXPECTED`` within a few
+cycles and stops with it when the consumer stalls. The ACK waits until the
+restart has emptied the window, so that its BASE is the head after every cell
+chosen before the restart. A BASE older than the head would make the sender
+reuse numbers that the receiver has passed, and those cells would be dropped
+as STALE without being counted LOST.
 
 The window invariant is ``GRANTED - FREED <= WINDOW`` at the receiver and
 ``SENT <= LIMIT`` at the sender, in the newer-than order. Every cell in flight

@@ -221,6 +221,8 @@ module ick_fab #(
   wire [       NODE_W-1:0] sent_src;
   wire [      COUNT_W-1:0] sent_count;
 
+  wire [            L-1:0] free_valid;
+  wire [     L*NODE_W-1:0] free_src;
   wire [            L-1:0] release_valid;
   wire [     L*NODE_W-1:0] release_src;
   wire                     skip_valid;
@@ -231,6 +233,7 @@ module ick_fab #(
   wire                     flushed_valid;
   wire [       NODE_W-1:0] flushed_src;
   wire [        OCC_W-1:0] flushed_cells;
+  wire [      COUNT_W-1:0] flushed_expected;
 
   // ---------------------------------------------------------------------------
   // Counter events and status
@@ -408,6 +411,8 @@ module ick_fab #(
       .m_rx_src        (m_rx_src),
       .m_rx_eop        (m_rx_eop),
       .m_rx_data       (m_rx_data),
+      .free_valid      (free_valid),
+      .free_src        (free_src),
       .release_valid   (release_valid),
       .release_src     (release_src),
       .skip_valid      (skip_valid),
@@ -417,7 +422,8 @@ module ick_fab #(
       .drop_cause      (drop_cause),
       .flushed_valid   (flushed_valid),
       .flushed_src     (flushed_src),
-      .flushed_cells   (flushed_cells)
+      .flushed_cells   (flushed_cells),
+      .flushed_expected(flushed_expected)
   );
 
   // ---------------------------------------------------------------------------
@@ -444,13 +450,16 @@ module ick_fab #(
       .status_in_sent    (status_in_sent),
       .status_in_backlog (status_in_backlog),
       .status_in_init    (status_in_init),
-      .release_valid     (release_valid),
-      .release_src       (release_src),
+      .free_valid        (free_valid),
+      .free_src          (free_src),
       .skip_valid        (skip_valid),
       .skip_src          (skip_src),
       .drop_valid        (drop_valid),
       .drop_src          (drop_src),
       .drop_cause        (drop_cause),
+      .flushed_valid     (flushed_valid),
+      .flushed_src       (flushed_src),
+      .flushed_expected  (flushed_expected),
       .rx_flow_up        (rx_flow_up),
       .flush_valid       (flush_valid),
       .flush_src         (flush_src),
