@@ -144,8 +144,8 @@ An access moves through the stages below, counted from the served cycle
    =========  =========================================================================
    Cycle      Action
    =========  =========================================================================
-   ``a``      ``access_valid``; each target decodes the offset and registers it, and
-              the counter targets register their one-hot clear selects
+   ``a``      ``access_valid`` is high. Each target registers its decode of the
+              offset, and the counters register their one-hot clear selects
    ``a + 1``  Configuration write and rule check on the strobed word, counter clear,
               sticky-flag clear, read select registered with hit and refusal
    ``a + 2``  Responder takes the response and raises ``ack``
@@ -193,12 +193,17 @@ figures below.
 
 .. table:: Synthesis of ick_fab_registers
 
-   ===================================  ==============================
+   ===================================  =======================================
    Figure                               Value
-   ===================================  ==============================
-   Flip-flops                           12,768
-   Cells                                63,304
-   Area                                 8,280 um2
-   Worst slack, layout estimate         +817 ps
-   Worst path                           32-bit add of a restart counter
-   ===================================  ==============================
+   ===================================  =======================================
+   Flip-flops                           12,767
+   Cells                                64,324
+   Area                                 8,259 um2
+   Worst slack, layout estimate         +434 ps
+   Worst path                           ``rst_n`` port to the counter read data
+   ===================================  =======================================
+
+The worst path starts at ``rst_n``, which the unit's constraints time as an
+input that arrives a fifth of the period late and which reaches every flop's
+synchronous reset. In the block it comes from the registered copy beside the
+unit. The slowest path inside the unit is the 32-bit add of a counter.
