@@ -165,6 +165,14 @@ case, its severity, the fix and the test or run that covers it.
                    classes only, so the numbering of queues and    at run time. Runs at 2x1, 4x2, 2x8, 8x4 and     small_numbering,
                    groups at one class, and C11, were seen by      16x4 check random traffic, reconfiguration and  small_deficit
                    the whole-block proof alone.                    drains against the model.
+   P1    critical  A restarts while cells of its flow wait in      A cell leaves the window, and ``FREED`` rises,  fab_restart_stalled_consumer
+                   B's receive-lane queue behind a stalled         when it is chosen for a lane. The ACK waits
+                   consumer, or are chosen between the INIT and    until the restart has emptied the window and
+                   the flush. ``FREED``, counted at the lane       carries the head of that moment as its BASE.
+                   handshake, is older than the head, so the
+                   ACK's BASE is too. A's new cells numbered
+                   below the head are dropped as STALE and never
+                   counted LOST.
    ====  ========  ==============================================  ==============================================  ============================
 
 The names in the last column are tests of the top-level suite unless a make
@@ -177,7 +185,8 @@ steering of R2 in the free-cell manager's suite).
 
 The plan of the cell-fabric interface was read against the requirements
 before any design work, and rows F1 to F5 come from that reading. Row M1 comes
-from the message model of the flow protocol. Every fix is in the Interface
+from the message model of the flow protocol, and row P1 from reading the
+unit interfaces against the restart rule. Every fix is in the Interface
 Specification. The table gives the failing case, its severity, the fix and the
 test or run that covers it.
 
@@ -218,6 +227,14 @@ test or run that covers it.
                    in flight, and A's new flow takes the old ACK   left the fabric as well.
                    and goes UP unseen by B. B ignores A's STATUS
                    until A's restarted numbers pass the old one.
+   P1    critical  A restarts while cells of its flow wait in      A cell leaves the window, and ``FREED`` rises,  fab_restart_stalled_consumer
+                   B's receive-lane queue behind a stalled         when it is chosen for a lane. The ACK waits
+                   consumer, or are chosen between the INIT and    until the restart has emptied the window and
+                   the flush. ``FREED``, counted at the lane       carries the head of that moment as its BASE.
+                   handshake, is older than the head, so the
+                   ACK's BASE is too. A's new cells numbered
+                   below the head are dropped as STALE and never
+                   counted LOST.
    ====  ========  ==============================================  ==============================================  ============================
 
 The names in the last column are tests of the fabric testbench unless a make
