@@ -315,8 +315,8 @@ module ick_fab_link_tx #(
   // ===========================================================================
   // Link output registers
   // ===========================================================================
-  // A word waits for ready. Once the registered link_up shows the link down,
-  // a word that is still not taken is discarded.
+  // A word waits for ready. A word still not taken once its link is no
+  // longer usable (registered link_up low, or the link disabled) is discarded.
   reg [NUM_LINKS-1:0] sent_reg;
   reg [NUM_LINKS-1:0] discarded_reg;
   reg [   LINK_W-1:0] word_reg      [0:NUM_LINKS-1];
@@ -330,10 +330,10 @@ module ick_fab_link_tx #(
       discarded_reg <= {NUM_LINKS{1'b0}};
     end else begin
       link_up_reg   <= link_up;
-      valid_reg     <= place | (valid_reg & ~m_link_ready & link_up_reg);
+      valid_reg     <= place | (valid_reg & ~m_link_ready & usable);
       pointer_reg   <= pointer_next;
       sent_reg      <= valid_reg & m_link_ready;
-      discarded_reg <= valid_reg & ~m_link_ready & ~link_up_reg;
+      discarded_reg <= valid_reg & ~m_link_ready & ~usable;
     end
   end
 

@@ -9,8 +9,7 @@ module ick_fab_link_tx_checker #(
     input logic                          clk,
     input logic                          rst_n,
     input logic [            NODE_W-1:0] cfg_node_id,
-    input logic [         NUM_LINKS-1:0] cfg_link_enable,
-    input logic [         NUM_LINKS-1:0] link_up_reg,
+    input logic [         NUM_LINKS-1:0] usable,
     input logic [    `ICK_FAB_LANES-1:0] cell_valid,
     input logic [`ICK_FAB_TX_ROOM_W-1:0] cell_room,
     input logic [`ICK_FAB_TX_ROOM_W-1:0] count_reg,
@@ -95,8 +94,7 @@ module ick_fab_link_tx_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (place & ~free) == '0)
   else $error("word placed on links %b that are not free", place & ~free);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (free & ~(link_up_reg & cfg_link_enable)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (free & ~usable) == '0)
   else $error("link counted free while down or disabled");
 
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
@@ -115,7 +113,7 @@ module ick_fab_link_tx_checker #(
       wire [LINK_W-1:0] word = m_link_word[link*LINK_W+:LINK_W];
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_link_valid[link] && !m_link_ready[link] && link_up_reg[link] |=>
+          m_link_valid[link] && !m_link_ready[link] && usable[link] |=>
           m_link_valid[link] && $stable(
           word
       ))
@@ -140,13 +138,13 @@ module ick_fab_link_tx_checker #(
 
       assert property (@(posedge clk) disable iff (!rst_n)
           link_discarded[link] |-> !link_sent[link] && $past(
-          !link_up_reg[link]
+          !usable[link]
       ))
-      else $error("link %0d discarded a word while up", link);
+      else $error("link %0d discarded a word while usable", link);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_link_valid[link] && !m_link_ready[link] && !link_up_reg[link] |=>
-          link_discarded[link])
+          m_link_valid[link] && !m_link_ready[link] && !usable[link] |=>
+          link_discarded[link] && !m_link_valid[link])
       else $error("link %0d dropped a word without counting it", link);
     end
   endgenerate
@@ -169,8 +167,7 @@ bind ick_fab_link_tx ick_fab_link_tx_checker #(
     .clk               (clk),
     .rst_n             (rst_n),
     .cfg_node_id       (cfg_node_id),
-    .cfg_link_enable   (cfg_link_enable),
-    .link_up_reg       (link_up_reg),
+    .usable            (usable),
     .cell_valid        (cell_valid),
     .cell_room         (cell_room),
     .count_reg         (count_reg),

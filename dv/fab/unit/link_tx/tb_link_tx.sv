@@ -274,7 +274,7 @@ module tb_link_tx #(
     for (int link = 0; link < NUM_LINKS; link++) begin
       bit usable = link_up_model[link] && cfg_link_enable[link];
       sent_model[link] = valid_model[link] && m_link_ready[link];
-      discarded_model[link] = valid_model[link] && !m_link_ready[link] && !link_up_model[link];
+      discarded_model[link] = valid_model[link] && !m_link_ready[link] && !usable;
       free[link] = usable && (!valid_model[link] || m_link_ready[link]);
       if (sent_model[link]) words_sent++;
       if (discarded_model[link]) words_discarded++;
@@ -433,6 +433,13 @@ module tb_link_tx #(
         ready_percent  = 40;
         flap_percent   = 40;
       end
+      "link_disable": begin
+        cell_percent   = 70;
+        credit_percent = 30;
+        status_percent = 30;
+        ready_percent  = 40;
+        enable_percent = 40;
+      end
       "reset_mid": begin
         cell_percent = 70;
         credit_percent = 40;
@@ -484,7 +491,9 @@ module tb_link_tx #(
     $display("link words sent %0d, discarded %0d, lane pairs %0d", words_sent, words_discarded,
              lane_pairs);
     if (words_sent == 0) fail("no word was sent");
-    if (test_name == "link_down" && words_discarded == 0) fail("no word was discarded");
+    if ((test_name == "link_down" || test_name == "link_disable") && words_discarded == 0) begin
+      fail("no word was discarded");
+    end
     if (full_rate) begin
       $display("full rate: lowest cell_room %0d over %0d cycles", room_low, full_cycles);
       if (lane_pairs < full_cycles - 10) fail("both lanes did not write on every cycle");
