@@ -5,6 +5,8 @@ rtl/ick_sync.v
 rtl/ick_apb_slave.v
 rtl/fab/ick_fab_link_tx.v
 rtl/fab/ick_fab_link_rx.v
+rtl/fab/ick_fab_tx_flow_state.v
+rtl/fab/ick_fab_tx_flow_status.v
 rtl/fab/ick_fab_tx_flow.v
 rtl/fab/ick_fab_reorder.v
 rtl/fab/ick_fab_credit_sched.v

@@ -258,6 +258,7 @@ module ick_fab #(
   ) u_tx_flow (
       .clk               (clk),
       .rst_n             (tx_flow_rst_n_reg),
+      .cfg_node_id       (cfg_node_id),
       .node_active       (node_active_reg),
       .cfg_peer_enable   (cfg_peer_enable),
       .cfg_quiet_time    (cfg_quiet_time),

@@ -1,0 +1,230 @@
+// =============================================================================
+// ick_fab_tx_flow_status.v : backlog and STATUS messages per destination
+// =============================================================================
+`include "ick_fab_defs.vh"
+
+module ick_fab_tx_flow_status #(
+    `include "ick_fab_params.vh"
+) (
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire [                       TIME_W-1:0] cfg_refresh_period,
+    input  wire [                      COUNT_W-1:0] cfg_status_step,
+    input  wire [                       TIME_W-1:0] now,
+    input  wire [NUM_NODES*`ICK_FAB_TX_STATE_W-1:0] flow_state,
+    input  wire [            NUM_NODES*COUNT_W-1:0] flow_sent,
+    input  wire [                    NUM_NODES-1:0] init_start,
+    input  wire [               `ICK_FAB_LANES-1:0] sent_valid,
+    input  wire [        `ICK_FAB_LANES*NODE_W-1:0] sent_dest,
+    input  wire [       `ICK_FAB_LANES*COUNT_W-1:0] sent_value,
+    input  wire                                     s_backlog_valid,
+    input  wire [                       NODE_W-1:0] s_backlog_dest,
+    input  wire [                    BACKLOG_W-1:0] s_backlog_cells,
+    output wire                                     status_msg_valid,
+    input  wire                                     status_msg_ready,
+    output wire [                       NODE_W-1:0] status_msg_dest,
+    output wire [                      COUNT_W-1:0] status_msg_number,
+    output wire [                      COUNT_W-1:0] status_msg_sent,
+    output wire [                    BACKLOG_W-1:0] status_msg_backlog,
+    output wire                                     status_msg_init
+);
+
+  localparam LANES = `ICK_FAB_LANES;
+  localparam STATE_W = `ICK_FAB_TX_STATE_W;
+
+  integer                           lane;
+  integer                           flow_index;
+
+  // ===========================================================================
+  // Flow registers, gathered from the flows below
+  // ===========================================================================
+  wire    [NUM_NODES*BACKLOG_W-1:0] backlog_all;
+  wire    [NUM_NODES*BACKLOG_W-1:0] last_backlog_all;
+  wire    [  NUM_NODES*COUNT_W-1:0] last_sent_all;
+  wire    [  NUM_NODES*COUNT_W-1:0] number_all;
+
+  // ===========================================================================
+  // Backlog report
+  // ===========================================================================
+  // The report is registered first, then compared with the flow's backlog
+  // and with the backlog of its last STATUS.
+  reg                               report_valid_reg;
+  reg     [             NODE_W-1:0] report_dest_reg;
+  reg     [          BACKLOG_W-1:0] report_cells_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) report_valid_reg <= 1'b0;
+    else report_valid_reg <= s_backlog_valid;
+  end
+
+  always @(posedge clk) begin
+    report_dest_reg  <= s_backlog_dest;
+    report_cells_reg <= s_backlog_cells;
+  end
+
+  wire [BACKLOG_W-1:0] report_old = backlog_all[report_dest_reg*BACKLOG_W+:BACKLOG_W];
+  wire [BACKLOG_W-1:0] report_last = last_backlog_all[report_dest_reg*BACKLOG_W+:BACKLOG_W];
+  wire [BACKLOG_W-1:0] report_moved = (report_cells_reg >= report_last) ?
+      report_cells_reg - report_last : report_last - report_cells_reg;
+  wire                 report_crossed = (report_old == {BACKLOG_W{1'b0}}) !=
+      (report_cells_reg == {BACKLOG_W{1'b0}});
+  wire                 report_event = report_valid_reg && (report_crossed ||
+      ((report_moved != {BACKLOG_W{1'b0}}) && (report_moved >= cfg_status_step)));
+
+  // ===========================================================================
+  // Sent counts
+  // ===========================================================================
+  // A lane that sent a cell brings its flow's new sent count one cycle later
+  reg [COUNT_W-1:0] sent_moved[0:LANES-1];
+  reg [LANES-1:0] sent_event;
+
+  always @* begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      sent_moved[lane] = sent_value[lane*COUNT_W+:COUNT_W] -
+          last_sent_all[sent_dest[lane*NODE_W+:NODE_W]*COUNT_W+:COUNT_W];
+      sent_event[lane] = sent_valid[lane] && (sent_moved[lane] != {COUNT_W{1'b0}}) &&
+          (sent_moved[lane] >= cfg_status_step);
+    end
+  end
+
+  // ===========================================================================
+  // Round-robin pick among the flows with a STATUS due
+  // ===========================================================================
+  reg  [   NODE_W-1:0] pointer_reg;
+  wire [NUM_NODES-1:0] eligible;
+  reg  [NUM_NODES-1:0] upper;
+  reg                  upper_found;
+  reg                  any_found;
+  reg  [   NODE_W-1:0] upper_index;
+  reg  [   NODE_W-1:0] any_index;
+  reg                  pick_valid;
+  reg  [   NODE_W-1:0] pick;
+  reg                  output_valid_reg;
+  wire                 output_free = !output_valid_reg || status_msg_ready;
+
+  always @* begin
+    upper_found = 1'b0;
+    any_found   = 1'b0;
+    upper_index = {NODE_W{1'b0}};
+    any_index   = {NODE_W{1'b0}};
+    for (flow_index = NUM_NODES - 1; flow_index >= 0; flow_index = flow_index - 1) begin
+      upper[flow_index] = eligible[flow_index] && (flow_index >= pointer_reg);
+      if (upper[flow_index]) begin
+        upper_found = 1'b1;
+        upper_index = flow_index[NODE_W-1:0];
+      end
+      if (eligible[flow_index]) begin
+        any_found = 1'b1;
+        any_index = flow_index[NODE_W-1:0];
+      end
+    end
+    pick_valid = output_free && any_found;
+    pick = upper_found ? upper_index : any_index;
+  end
+
+  // ===========================================================================
+  // Per-flow STATUS state
+  // ===========================================================================
+  genvar flow;
+  generate
+    for (flow = 0; flow < NUM_NODES; flow = flow + 1) begin : g_flow
+      reg [BACKLOG_W-1:0] backlog_reg;
+      reg [BACKLOG_W-1:0] last_backlog_reg;
+      reg [COUNT_W-1:0] last_sent_reg;
+      reg [COUNT_W-1:0] number_reg;
+      reg [TIME_W-1:0] refresh_start_reg;
+      reg refresh_due_reg;
+      reg status_due_reg;
+      reg init_due_reg;
+      wire [TIME_W-1:0] elapsed = now - refresh_start_reg;
+      wire [STATE_W-1:0] state = flow_state[flow*STATE_W+:STATE_W];
+      wire down = (state == `ICK_FAB_TX_DOWN);
+      wire in_init = (state == `ICK_FAB_TX_INIT);
+      wire picked = pick_valid && (pick == flow);
+
+      wire reported = report_valid_reg && (report_dest_reg == flow);
+      wire                 moved = (reported && report_event) ||
+          (sent_event[0] && (sent_dest[0+:NODE_W] == flow)) ||
+          (sent_event[1] && (sent_dest[NODE_W+:NODE_W] == flow));
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          backlog_reg       <= {BACKLOG_W{1'b0}};
+          last_backlog_reg  <= {BACKLOG_W{1'b0}};
+          last_sent_reg     <= {COUNT_W{1'b0}};
+          number_reg        <= {COUNT_W{1'b0}};
+          refresh_start_reg <= {TIME_W{1'b0}};
+          refresh_due_reg   <= 1'b0;
+          status_due_reg    <= 1'b0;
+          init_due_reg      <= 1'b0;
+        end else begin
+          if (reported) backlog_reg <= report_cells_reg;
+
+          // A pick takes the values of this cycle, so an event of this
+          // cycle keeps its request for the next STATUS
+          if (picked) begin
+            last_backlog_reg  <= backlog_reg;
+            last_sent_reg     <= flow_sent[flow*COUNT_W+:COUNT_W];
+            number_reg        <= number_reg + 1'b1;
+            refresh_start_reg <= now;
+            refresh_due_reg   <= 1'b0;
+          end else if (elapsed >= cfg_refresh_period) begin
+            refresh_due_reg <= 1'b1;
+          end
+
+          if (down) status_due_reg <= 1'b0;
+          else if (moved) status_due_reg <= 1'b1;
+          else if (picked) status_due_reg <= 1'b0;
+
+          if (!in_init || picked) init_due_reg <= 1'b0;
+          else if (init_start[flow]) init_due_reg <= 1'b1;
+        end
+      end
+
+      assign eligible[flow] = in_init ? (init_due_reg || init_start[flow] || refresh_due_reg) :
+          !down && (status_due_reg || refresh_due_reg);
+
+      assign backlog_all[flow*BACKLOG_W+:BACKLOG_W] = backlog_reg;
+      assign last_backlog_all[flow*BACKLOG_W+:BACKLOG_W] = last_backlog_reg;
+      assign last_sent_all[flow*COUNT_W+:COUNT_W] = last_sent_reg;
+      assign number_all[flow*COUNT_W+:COUNT_W] = number_reg;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // STATUS output register
+  // ===========================================================================
+  reg [   NODE_W-1:0] output_dest_reg;
+  reg [  COUNT_W-1:0] output_number_reg;
+  reg [  COUNT_W-1:0] output_sent_reg;
+  reg [BACKLOG_W-1:0] output_backlog_reg;
+  reg                 output_init_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      output_valid_reg <= 1'b0;
+      pointer_reg      <= {NODE_W{1'b0}};
+    end else begin
+      if (output_free) output_valid_reg <= pick_valid;
+      if (pick_valid) pointer_reg <= pick + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_valid) begin
+      output_dest_reg    <= pick;
+      output_number_reg  <= number_all[pick*COUNT_W+:COUNT_W] + 1'b1;
+      output_sent_reg    <= flow_sent[pick*COUNT_W+:COUNT_W];
+      output_backlog_reg <= backlog_all[pick*BACKLOG_W+:BACKLOG_W];
+      output_init_reg    <= (flow_state[pick*STATE_W+:STATE_W] == `ICK_FAB_TX_INIT);
+    end
+  end
+
+  assign status_msg_valid   = output_valid_reg;
+  assign status_msg_dest    = output_dest_reg;
+  assign status_msg_number  = output_number_reg;
+  assign status_msg_sent    = output_sent_reg;
+  assign status_msg_backlog = output_backlog_reg;
+  assign status_msg_init    = output_init_reg;
+
+endmodule
