@@ -47,6 +47,8 @@ module ick_fab_link_tx #(
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_PTR_W = 3;
   localparam HOLD_DEPTH = 2;
+  // Ranks and slots are compared with the item count, which reaches 4 even
+  // at two links
   localparam RANK_W = LINK_ID_W + 2;
 
   // Placement order of the items of one cycle

@@ -71,7 +71,7 @@ module ick_fab_link_tx_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cell_room == QUEUE_DEPTH - count_reg)
   else $error("cell_room differs from the free entries");
 
-  assert property (@(posedge clk) disable iff (!rst_n) data_pops <= count_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) {2'b00, data_pops} <= count_reg)
   else $error("more cells placed than the queue holds");
 
   assert property (@(posedge clk) disable iff (!rst_n) (credit_count <= 2) && (status_count <= 2))

@@ -494,7 +494,7 @@ module tb_link_tx #(
     if ((test_name == "link_down" || test_name == "link_disable") && words_discarded == 0) begin
       fail("no word was discarded");
     end
-    if (full_rate) begin
+    if (test_name == "full_rate") begin
       $display("full rate: lowest cell_room %0d over %0d cycles", room_low, full_cycles);
       if (lane_pairs < full_cycles - 10) fail("both lanes did not write on every cycle");
     end
