@@ -21,7 +21,7 @@ Widths, message types and field positions are defined once, in
    ick_fab_link_tx       Data cell queue, per-link output registers, placement of
                          control messages and data cells on the links
    ick_fab_link_rx       Per-link input FIFOs, check-error and header checks, merge
-                         of two data cells and three control messages per cycle
+                         of two data cells and two control messages per cycle
    ick_fab_reorder       Per-source windows, slot RAM, classification, loss timing
                          and the two receive lanes
    ick_fab_credit_sched  Receiver flow states, granted and freed counts, reported
@@ -76,12 +76,301 @@ the table says otherwise.
 3. Transmit path
 ================
 
-The transmit path is ``ick_fab_tx_flow`` followed by ``ick_fab_link_tx``.
+The transmit path is ``ick_fab_tx_flow`` followed by ``ick_fab_link_tx``. A
+cell taken on a transmit lane in cycle ``c`` is policed and numbered in cycle
+``c+1`` and presented on the ``cell_*`` bus in that same cycle. Link transmit
+writes it into its data cell queue at the end of ``c+1``, places it on a free
+link register at the end of ``c+2``, and the cell is on ``m_link_valid`` in
+cycle ``c+3``. The figure is 3 cycles against the 4 that the specification's
+section 13 allows.
+
+The transmit flows are split into the three modules below.
+
+.. table:: Transmit flow modules
+
+   =========================  ==========================================================
+   Module                     Contents
+   =========================  ==========================================================
+   ick_fab_tx_flow            Lane registers and ready, the cell bus, lane outcomes,
+                              the time base shared by every flow timer
+   ick_fab_tx_flow_state      Per destination the flow state, limit, sent count, pulses
+                              issued and the flow timer, policing, received CREDITs,
+                              credit pulses and destination up
+   ick_fab_tx_flow_status     Per destination the backlog, status number, the counts of
+                              the last STATUS and the refresh timer, STATUS requests,
+                              the round-robin pick and the STATUS output register
+   =========================  ==========================================================
+
+The unit takes ``cfg_node_id`` in addition to the ports of the unit
+interface, because the flow to the node's own number must stay DOWN (the
+specification's section 6.1).
+
+3.1 Pipeline
+------------
+
+The transmit lanes go through the stages below.
+
+.. table:: Transmit lane stages
+
+   =====  ==========  ==============================================================
+   Cycle  Stage       Work
+   =====  ==========  ==============================================================
+   c      Accept      Lane handshake, cell registered
+   c+1    Police      Flow state, limit and sent count read, both lanes policed and
+                      numbered, sent counts written, cells presented on ``cell_*``
+   c+2    Report      Outcome on ``tx_event_*``, new sent counts to the STATUS logic
+   =====  ==========  ==============================================================
+
+The sent counts are read and written in the policing cycle, so the next
+cycle's cells see them without a bypass.
+
+3.2 Lane ready
+--------------
+
+``s_tx_ready`` is a register. Cells taken in cycle ``k`` reach the queue of
+link transmit in ``k+1``, and cells being policed in ``k`` are presented in
+``k``, so neither is counted in ``cell_room`` yet. The lanes open for cycle
+``k+1`` by the room left after both, as the table below gives.
+
+.. table:: Lane ready for the next cycle
+
+   ==========================================================  ==============
+   ``cell_room - policed cells - cells taken``, in cycle k     ``s_tx_ready``
+   ==========================================================  ==============
+   2 or more                                                   both lanes
+   1                                                           lane 0
+   0 or less                                                   none
+   ==========================================================  ==============
+
+With every link taking a word per cycle, link transmit holds at most the two
+cells written in the previous cycle, ``cell_room`` is 6 at the start of each
+cycle, and both lanes stay ready. Cells dropped by the policing still count
+against the room for the one cycle they spend in the pipeline.
+
+3.3 Policing and numbering
+--------------------------
+
+Both lanes are policed against the flow registers as they are at the start of
+the policing cycle. A lane is sent when its flow is UP and ``LIMIT`` is newer
+than ``SENT``. When both lanes go to one destination and lane 0 is sent, lane
+1 takes ``SENT + 1`` and needs ``LIMIT - SENT`` of at least 2, so with one
+credit left lane 1 is dropped for NO_CREDIT. A lane that is not sent reports
+NO_CREDIT when its flow is UP and FLOW_DOWN otherwise.
+
+A CREDIT on ``credit_in_*`` in cycle ``t`` updates the flow at the end of
+``t`` and counts for cells policed from ``t+1`` on. Link receive presents a
+CREDIT two cycles after its link handshake, so a CREDIT applies to every cell
+whose lane handshake is at least 2 cycles after the CREDIT's link handshake.
+This is inside the 4 cycles of the specification's section 7.1.
+
+3.4 Received CREDITs
+--------------------
+
+Each credit lane compares its LIMIT with the limit of its flow, and the two
+lanes compare their limits with each other. A lane with RESYNC set carries no
+limit. The updates of one flow in a cycle are listed below, with ``s`` the
+flow state at the start of the cycle.
+
+.. table:: CREDIT updates of one flow
+
+   ===========  ====================================  ====================================================
+   ``s``        CREDITs in the cycle                  Update
+   ===========  ====================================  ====================================================
+   INIT, WAIT   at least one with ACK                 ``SENT`` = BASE of the ACK with the newer limit (lane
+                                                      0 when neither is newer), ``LIMIT`` = the newer of
+                                                      that ACK's limit and the other lane's limit
+   WAIT, UP     otherwise, the newer limit of the     ``LIMIT`` = that limit when it is newer than ``LIMIT``
+                lanes                                 (ACK is ignored in UP)
+   UP           one with RESYNC                       DOWN at the end of the cycle
+   DOWN, INIT   without ACK, or RESYNC                ignored
+   ===========  ====================================  ====================================================
+
+Pulses owed are kept as a count of pulses issued. On entry to UP the count
+is set to ``SENT``, and while the flow is UP and stays UP a pulse is given and
+the count raised in every cycle where it differs from ``LIMIT``. This is the
+``PENDING`` of the specification's section 6.1, since ``LIMIT - issued``
+starts at ``LIMIT - SENT`` and grows with every raise. A raise in cycle ``t``
+on ``credit_in_*`` gives its first pulse on ``m_credit`` in ``t+2``, which is
+4 cycles after the CREDIT's link handshake against the 6 of the
+specification's section 7.2. ``m_credit`` and ``m_dest_up`` are registers, and
+a pulse is only given in a cycle where the flow remains UP, so a pulse is never
+seen without ``m_dest_up``.
+
+3.5 Flow states and timers
+--------------------------
+
+Every flow has one timer for the quiet time in DOWN and the wait in WAIT. The
+timer stores the value of a free-running 16-bit time base when it is loaded,
+compares the elapsed time with ``cfg_quiet_time`` every cycle and keeps a done
+flag, which is set before the time base can wrap. A timer loaded in cycle
+``L`` is done from cycle ``L + max(Q, 1) + 1`` on, with ``Q`` the quiet time,
+and the flow changes state at the end of that cycle. The transitions are taken
+in the order of the table below.
+
+.. table:: Sender flow transitions in priority order
+
+   ====  ===================================================  ======================  ==========
+   Rank  Condition                                            Next state              Timer
+   ====  ===================================================  ======================  ==========
+   1     peer disabled, node not active, or the node's own    DOWN                    loaded
+         number
+   2     UP and a CREDIT with RESYNC                          DOWN                    loaded
+   3     INIT and a CREDIT with ACK                           WAIT                    loaded
+   4     DOWN and the timer done                              INIT
+   5     WAIT and the timer done                              UP
+   ====  ===================================================  ======================  ==========
+
+A flow that is disabled is held in DOWN with its timer loaded in every cycle,
+so the quiet time runs from the cycle after it is enabled again. A CREDIT with
+ACK in WAIT does not load the timer. When the timer runs out in the same cycle
+as an ACK arrives in WAIT, the flow enters UP with the counts of that ACK.
+
+3.6 STATUS messages
+-------------------
+
+Each flow keeps the backlog, its status number and the sent count and
+backlog of its last STATUS. A backlog report is registered on entry and taken
+in the next cycle, so a STATUS loaded two cycles after the report carries it.
+The events below raise a STATUS request for a flow that is not DOWN, each in
+the cycle after its cause.
+
+* A backlog report moves the backlog between zero and non-zero.
+* A backlog report is at least ``cfg_status_step`` away from the backlog of
+  the last STATUS, and not equal to it.
+* A sent cell moves ``SENT`` at least ``cfg_status_step`` past the sent count
+  of the last STATUS.
+
+A refresh timer per flow, on the same time base, sets a refresh flag once
+``cfg_refresh_period`` cycles have passed since the flow's last STATUS. A
+flow in INIT is eligible on its first INIT cycle and on its refresh flag. A
+flow in WAIT or UP is eligible on a request or its refresh flag. Requests
+raised in INIT are kept and served once the flow reaches WAIT.
+
+One eligible flow is picked per cycle, round robin from a pointer that moves
+past the flow picked, whenever the STATUS output register is empty or being
+taken. The pick loads the register with the flow's number plus one, ``SENT``
+and the backlog at the start of the cycle, and INIT set when the flow is in
+INIT. In the same cycle it raises the status number, records the sent count
+and backlog, restarts the refresh timer and clears the request, unless an
+event of that cycle raises it again. A request is cleared when the flow is
+DOWN. The register holds the message until ``status_msg_ready``, so a STATUS
+reaches link transmit one cycle after its pick at the earliest.
+
+3.7 Link transmit
+-----------------
+
+Link transmit holds the data cell queue, one holding register pair per
+control message type, and one output register per link.
+
+The queue holds 8 cells in flops, written at up to two entries and read at up
+to two entries per cycle, with the valid lane cells packed so that the first
+valid lane is written first. ``cell_room`` is 8 minus the cells held at the
+start of the cycle. The CREDIT and STATUS holding registers hold two messages
+each, and their ready is a register that is high while at most one message
+will be held after the cycle, so one message per cycle of each kind can pass
+without a gap.
+
+A link is usable while its registered ``link_up`` is high and its bit of
+``cfg_link_enable`` is set. Its output register is free when it is empty or
+taken this cycle. Each cycle the items offered are the head CREDIT, the head
+STATUS and the two oldest cells, in that order, and the free usable links are
+ranked in order from a rotating link pointer. The link of rank ``r`` takes the
+item ``r`` of that list, so control messages always go first, and the pointer
+moves past the last link that took an item. A cell of the queue is thus on a
+link one cycle after it is written when enough links are free.
+
+A word that is not taken while its link is not usable is discarded at the end
+of the cycle. ``link_sent`` and ``link_discarded`` are registered pulses one
+cycle after the handshake or the discard. Every word carries ``cfg_node_id``
+as its source, taken when the word is placed.
+
+3.8 Unit tests
+--------------
+
+Each unit has a testbench with its own reference model, and its checker is
+bound in every run. The tests of the transmit path are listed below.
+
+.. table:: Transmit path unit tests
+
+   ===========================  ================  ===================================================
+   Folder                       Test              Content
+   ===========================  ================  ===================================================
+   ``dv/fab/unit/link_tx``      smoke, random     Random cells and messages, link ready, link up and
+                                                  enable changes, every word checked against the
+                                                  model's placement
+                                backpressure      Links taking a quarter of the words
+                                full_rate         Every link taking a word per cycle, both lanes written
+                                                  every cycle, ``cell_room`` never below 6
+                                link_down,        Links going down or being disabled with words held
+                                link_disable
+                                reset_mid         Reset in mid-traffic
+   ``dv/fab/unit/tx_flow``      smoke, random     Flows started by a peer model, CREDITs, RESYNCs, peer
+                                                  disables, an upstream that spends its pulses
+                                full_rate         Both lanes ready on every cycle once the flows are up
+                                overdraw          Cells without credit, lane 1 dropped with one credit
+                                                  left
+                                credits           Two CREDITs and two ACKs for one flow in one cycle,
+                                                  old CREDITs, ACKs after a repeated INIT
+                                status            Backlog reports with STATUS steps of 0, 1 and 8
+                                restart           RESYNC, peer disable and node inactive, short quiet
+                                                  times
+                                reset_mid         Reset in mid-traffic
+   ===========================  ================  ===================================================
 
 4. Receive path
 ===============
 
 The receive path is ``ick_fab_link_rx`` followed by ``ick_fab_reorder``.
+
+4.1 Link receive
+----------------
+
+Each link has a FIFO of 4 words in flops. ``s_link_ready`` is a register,
+high while the FIFO has a free entry at the start of the cycle, and a word
+taken in cycle ``t`` is at the FIFO head in ``t+1``. A word is checked as it
+is taken, so a dropped word never holds an entry. The outcomes of a taken
+word are listed below in the order they are tested.
+
+.. table:: Checks on a taken word
+
+   =============================================  ====================  =============================
+   Condition                                      Outcome               Count
+   =============================================  ====================  =============================
+   ``node_active`` low                            dropped               ``link_received``
+   ``s_link_error`` set                           dropped               ``link_check_error``
+   TYPE 0, DST not ``cfg_node_id``, or SRC equal  dropped               ``link_header_error``
+   to ``cfg_node_id``
+   otherwise                                      stored                none
+   =============================================  ====================  =============================
+
+Every taken word is counted on ``link_received``. The three count outputs
+are registered pulses one cycle after the handshake. While ``node_active`` is
+low the FIFOs are emptied at the end of every cycle and nothing is passed on.
+
+Each cycle the FIFO heads are merged into the output registers below.
+
+* Data takes the first two DATA heads in order from the data pointer, and
+  only when the arrival registers are empty or taken in this cycle. The
+  pointer moves past the second head taken.
+* Control takes the first two heads in order from the control pointer that
+  are a CREDIT, or a STATUS with no STATUS ahead of it in that order. The
+  pointer moves past the first head taken, so a STATUS passed over leads the
+  order within a few cycles and no link waits more than ``2 x NUM_LINKS``
+  cycles.
+* CREDITs fill ``credit_in`` lane 0 before lane 1, and a STATUS goes to
+  ``status_in``.
+
+A head that is not taken blocks its FIFO, so a DATA head held by
+``arrival_ready`` also holds the control words behind it on that link. Every
+output is a register. The arrival lanes hold their cells until
+``arrival_ready``, and the control outputs are valid for one cycle. A word
+taken in cycle ``t`` reaches the outputs in ``t+2`` when it is at the head of
+its FIFO and is picked.
+
+The unit tests in ``dv/fab/unit/link_rx`` check every output, ready and count
+against a model of the FIFOs and the two pointers. They cover random traffic,
+control-heavy and STATUS-heavy mixes, arrival backpressure, check and header
+errors, the node going inactive, reset in mid-traffic, and 2, 3 and 8 links.
 
 5. Credit scheduler
 ===================
