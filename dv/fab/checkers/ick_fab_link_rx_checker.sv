@@ -34,16 +34,17 @@ module ick_fab_link_rx_checker #(
   // ===========================================================================
   // Link handshakes
   // ===========================================================================
+  // Fields are read from the ports inline, because a wire declared in the
+  // loop is not sampled at the clock edge by every simulator
   genvar link;
   generate
     for (link = 0; link < NUM_LINKS; link = link + 1) begin : g_link
-      wire [LINK_W-1:0] word = s_link_word[link*LINK_W+:LINK_W];
       integer count_reg;
 
       assert property (@(posedge clk) disable iff (!rst_n)
           s_link_valid[link] && !s_link_ready[link] |=>
           s_link_valid[link] && $stable(
-          {word, s_link_error[link]}
+          {s_link_word[link*LINK_W+:LINK_W], s_link_error[link]}
       ))
       else $error("link %0d word withdrawn or changed before ready", link);
 

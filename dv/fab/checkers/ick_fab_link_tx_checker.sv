@@ -107,25 +107,25 @@ module ick_fab_link_tx_checker #(
   // ===========================================================================
   // Link outputs
   // ===========================================================================
+  // Fields are read from the ports inline, because a wire declared in the
+  // loop is not sampled at the clock edge by every simulator
   genvar link;
   generate
     for (link = 0; link < NUM_LINKS; link = link + 1) begin : g_link
-      wire [LINK_W-1:0] word = m_link_word[link*LINK_W+:LINK_W];
-
       assert property (@(posedge clk) disable iff (!rst_n)
           m_link_valid[link] && !m_link_ready[link] && usable[link] |=>
           m_link_valid[link] && $stable(
-          word
+          m_link_word[link*LINK_W+:LINK_W]
       ))
       else $error("link %0d word withdrawn or changed before ready", link);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_link_valid[link] |-> (word[`ICK_FAB_HDR_TYPE+:TYPE_W] != `ICK_FAB_TYPE_NONE))
+          m_link_valid[link] |-> (m_link_word[link*LINK_W+`ICK_FAB_HDR_TYPE+:TYPE_W] != `ICK_FAB_TYPE_NONE))
       else $error("link %0d carries a word of type none", link);
 
       assert property (@(posedge clk) disable iff (!rst_n) m_link_valid[link] && $changed(
-          word
-      ) |-> (word[TYPE_W+:NODE_W] == cfg_node_id))
+          m_link_word[link*LINK_W+:LINK_W]
+      ) |-> (m_link_word[link*LINK_W+TYPE_W+:NODE_W] == cfg_node_id))
       else $error("link %0d word source differs from the node number", link);
 
       assert property (@(posedge clk) disable iff (!rst_n)

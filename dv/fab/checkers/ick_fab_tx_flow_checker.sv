@@ -45,15 +45,14 @@ module ick_fab_tx_flow_checker #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire taken = s_tx_valid[lane] && s_tx_ready[lane];
-
       assert property (@(posedge clk) disable iff (!rst_n)
           s_tx_valid[lane] && !s_tx_ready[lane] |=> s_tx_valid[lane] && $stable(
           {s_tx_dest[lane*NODE_W+:NODE_W], s_tx_eop[lane], s_tx_data[lane*DATA_W+:DATA_W]}
       ))
       else $error("transmit lane %0d cell withdrawn or changed before ready", lane);
 
-      assert property (@(posedge clk) disable iff (!rst_n) taken |=> lane_valid_reg[lane])
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_tx_valid[lane] && s_tx_ready[lane] |=> lane_valid_reg[lane])
       else $error("transmit lane %0d cell taken but not policed", lane);
 
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,35 +93,43 @@ module ick_fab_tx_flow_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (m_credit & ~m_dest_up) == '0)
   else $error("credit pulse for destinations %h that are not up", m_credit & ~m_dest_up);
 
+  // Each flow moves DOWN, INIT, WAIT, UP in order, or falls to DOWN
+  function automatic logic step_legal(input logic [STATE_W-1:0] before_step,
+                                      input logic [STATE_W-1:0] after_step);
+    return (after_step == before_step) || (after_step == `ICK_FAB_TX_DOWN) ||
+        ((before_step == `ICK_FAB_TX_DOWN) && (after_step == `ICK_FAB_TX_INIT)) ||
+        ((before_step == `ICK_FAB_TX_INIT) && (after_step == `ICK_FAB_TX_WAIT)) ||
+        ((before_step == `ICK_FAB_TX_WAIT) && (after_step == `ICK_FAB_TX_UP));
+  endfunction
+
+  logic [NUM_NODES*STATE_W-1:0] state_prev_reg;
+  logic                         history_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) history_reg <= 1'b0;
+    else history_reg <= 1'b1;
+    state_prev_reg <= tx_flow_state;
+  end
+
+  // Fields are read from the ports inline, because a wire declared in the
+  // loop is not sampled at the clock edge by every simulator
   genvar flow;
   generate
     for (flow = 0; flow < NUM_NODES; flow = flow + 1) begin : g_flow
-      wire [STATE_W-1:0] state = tx_flow_state[flow*STATE_W+:STATE_W];
-
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_dest_up[flow] == (state == `ICK_FAB_TX_UP))
+          m_dest_up[flow] == (tx_flow_state[flow*STATE_W+:STATE_W] == `ICK_FAB_TX_UP))
       else $error("destination %0d up differs from its flow state", flow);
 
-      assert property (@(posedge clk) disable iff (!rst_n) (state == `ICK_FAB_TX_UP) && $past(
-          state != `ICK_FAB_TX_UP
-      ) |-> $past(
-          state == `ICK_FAB_TX_WAIT
+      assert property (@(posedge clk) disable iff (!rst_n) history_reg |-> step_legal(
+          state_prev_reg[flow*STATE_W+:STATE_W], tx_flow_state[flow*STATE_W+:STATE_W]
       ))
-      else $error("flow %0d entered UP from a state other than WAIT", flow);
-
-      assert property (@(posedge clk) disable iff (!rst_n) (state == `ICK_FAB_TX_WAIT) && $past(
-          state != `ICK_FAB_TX_WAIT
-      ) |-> $past(
-          state == `ICK_FAB_TX_INIT
-      ))
-      else $error("flow %0d entered WAIT from a state other than INIT", flow);
-
-      assert property (@(posedge clk) disable iff (!rst_n) (state == `ICK_FAB_TX_INIT) && $past(
-          state != `ICK_FAB_TX_INIT
-      ) |-> $past(
-          state == `ICK_FAB_TX_DOWN
-      ))
-      else $error("flow %0d entered INIT from a state other than DOWN", flow);
+      else
+        $error(
+            "flow %0d moved from state %0d to %0d",
+            flow,
+            state_prev_reg[flow*STATE_W+:STATE_W],
+            tx_flow_state[flow*STATE_W+:STATE_W]
+        );
     end
   endgenerate
 
@@ -193,22 +200,39 @@ module ick_fab_tx_flow_state_checker #(
   localparam STATE_W = `ICK_FAB_TX_STATE_W;
   localparam [COUNT_W-1:0] HALF_RANGE = {1'b1, {(COUNT_W - 1) {1'b0}}};
 
+  function automatic logic within_limit(input logic [COUNT_W-1:0] limit,
+                                        input logic [COUNT_W-1:0] sent);
+    logic [COUNT_W-1:0] credits;
+    credits = limit - sent;
+    return credits <= HALF_RANGE;
+  endfunction
+
+  logic [NUM_NODES-1:0] up_prev_reg;
+  logic [NUM_NODES-1:0] own_prev_reg;
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < NUM_NODES; index++) begin
+      up_prev_reg[index]  <= (state_all[index*STATE_W+:STATE_W] == `ICK_FAB_TX_UP);
+      own_prev_reg[index] <= (cfg_node_id == NODE_W'(index));
+    end
+  end
+
+  // Fields are read from the ports inline, because a wire declared in the
+  // loop is not sampled at the clock edge by every simulator
   genvar flow;
   generate
     for (flow = 0; flow < NUM_NODES; flow = flow + 1) begin : g_flow
-      wire [STATE_W-1:0] state = state_all[flow*STATE_W+:STATE_W];
-      wire [COUNT_W-1:0] credits = limit_all[flow*COUNT_W+:COUNT_W] -
-          sent_all[flow*COUNT_W+:COUNT_W];
-
       // The window invariant at the sender: sent never passes the limit
-      assert property (@(posedge clk) disable iff (!rst_n) (state == `ICK_FAB_TX_UP) && $past(
-          state == `ICK_FAB_TX_UP
-      ) |-> (credits <= HALF_RANGE))
+      assert property (@(posedge clk) disable iff (!rst_n)
+          up_prev_reg[flow] && (state_all[flow*STATE_W+:STATE_W] == `ICK_FAB_TX_UP) |->
+          within_limit(
+          limit_all[flow*COUNT_W+:COUNT_W], sent_all[flow*COUNT_W+:COUNT_W]
+      ))
       else $error("flow %0d sent count past its limit", flow);
 
-      assert property (@(posedge clk) disable iff (!rst_n) (cfg_node_id == flow) && $past(
-          cfg_node_id == flow
-      ) |-> (state == `ICK_FAB_TX_DOWN))
+      assert property (@(posedge clk) disable iff (!rst_n)
+          own_prev_reg[flow] && (cfg_node_id == flow) |->
+          (state_all[flow*STATE_W+:STATE_W] == `ICK_FAB_TX_DOWN))
       else $error("flow %0d to the node itself left DOWN", flow);
     end
   endgenerate
