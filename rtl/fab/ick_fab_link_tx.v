@@ -303,7 +303,6 @@ module ick_fab_link_tx #(
         place_type = item_type[ITEM_SECOND];
       end
 
-      place_word[link] = {LINK_W{1'b0}};
       place_word[link][`ICK_FAB_HDR_TYPE+:TYPE_W] = place_type;
       place_word[link][SOURCE_LSB+:NODE_W] = cfg_node_id;
       place_word[link][DEST_LSB+:NODE_W] = place_msg[0+:NODE_W];
