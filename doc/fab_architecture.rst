@@ -204,7 +204,8 @@ timer stores the value of a free-running 16-bit time base when it is loaded,
 compares the elapsed time with ``cfg_quiet_time`` every cycle and keeps a done
 flag, which is set before the time base can wrap. A timer loaded in cycle
 ``L`` is done from cycle ``L + max(Q, 1) + 1`` on, with ``Q`` the quiet time,
-and the flow changes state at the end of that cycle. The transitions are taken
+and the flow changes state at the end of that cycle. A reset counts as a load
+in the first cycle after it. The transitions are taken
 in the order of the table below.
 
 .. table:: Sender flow transitions in priority order

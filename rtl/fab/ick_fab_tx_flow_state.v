@@ -144,6 +144,7 @@ module ick_fab_tx_flow_state #(
       reg  [COUNT_W-1:0] limit_next;
       reg  [COUNT_W-1:0] sent_next;
       reg                timer_load;
+      wire               pulse_next;
       wire [ TIME_W-1:0] elapsed = now - timer_start_reg;
 
       // Lanes that carry a CREDIT for this flow
@@ -177,6 +178,8 @@ module ick_fab_tx_flow_state #(
       wire raise_second = usable[1] && (!usable[0] || second_newer);
       wire raise = raise_second ? raises[1] : (usable[0] && raises[0]);
       wire [COUNT_W-1:0] raise_limit = raise_second ? credit_limit[1] : credit_limit[0];
+
+      assign pulse_next = in_up && (state_next == `ICK_FAB_TX_UP) && (issued_reg != limit_reg);
 
       always @* begin
         limit_next = limit_reg;
@@ -213,7 +216,6 @@ module ick_fab_tx_flow_state #(
           state_reg       <= `ICK_FAB_TX_DOWN;
           limit_reg       <= {COUNT_W{1'b0}};
           sent_reg        <= {COUNT_W{1'b0}};
-          issued_reg      <= {COUNT_W{1'b0}};
           timer_start_reg <= {TIME_W{1'b0}};
           timer_done_reg  <= 1'b0;
           up_reg          <= 1'b0;
@@ -226,24 +228,25 @@ module ick_fab_tx_flow_state #(
           up_reg    <= (state_next == `ICK_FAB_TX_UP);
           start_reg <= (state_next == `ICK_FAB_TX_INIT) && !in_init;
 
-          // Timer of the quiet time in DOWN and of the wait in WAIT
+          // Timer of the quiet time in DOWN and of the wait in WAIT. An
+          // elapsed time of zero never ends it, so the first cycle after
+          // reset counts like the cycle after a load.
           if (timer_load) begin
             timer_start_reg <= now;
             timer_done_reg  <= 1'b0;
-          end else if (elapsed >= cfg_quiet_time) begin
+          end else if ((elapsed >= cfg_quiet_time) && (elapsed != {TIME_W{1'b0}})) begin
             timer_done_reg <= 1'b1;
           end
 
-          // Pulses owed are limit - issued, counted only while the flow
-          // stays UP, and issued restarts from sent on every entry to UP
-          pulse_reg <= 1'b0;
-          if (in_wait && (state_next == `ICK_FAB_TX_UP)) begin
-            issued_reg <= sent_next;
-          end else if (in_up && (state_next == `ICK_FAB_TX_UP) && (issued_reg != limit_reg)) begin
-            issued_reg <= issued_reg + 1'b1;
-            pulse_reg  <= 1'b1;
-          end
+          pulse_reg <= pulse_next;
         end
+      end
+
+      // Pulses owed are limit - issued, counted only while the flow stays UP,
+      // and issued restarts from sent on every entry to UP
+      always @(posedge clk) begin
+        if (in_wait && (state_next == `ICK_FAB_TX_UP)) issued_reg <= sent_next;
+        else if (pulse_next) issued_reg <= issued_reg + 1'b1;
       end
 
       assign state_all[flow*STATE_W+:STATE_W] = state_reg;

@@ -155,6 +155,9 @@ module tb_tx_flow #(
   int                     double_ack_percent = 0;
   int                     active_dests = NUM_NODES;
   int                     reset_at = -1;
+  bit                     reset_active = 1'b0;
+  int                     peer_back                 [NUM_NODES];
+  int                     node_back = -1;
   int                     warmup_cycles = 0;
   int                     errors = 0;
 
@@ -213,6 +216,15 @@ module tb_tx_flow #(
   bit                     reason                    [NUM_NODES];
   bit                     status_valid_prev = 1'b0;
   bit                     status_taken_prev = 1'b0;
+  // Requests of the STATUS pick: the due flags, the refresh anchor (the cycle
+  // whose time stamp the refresh timer holds), the pointer and the pick
+  bit                     status_due                [NUM_NODES];
+  bit                     init_due                  [NUM_NODES];
+  bit                     moved_now                 [NUM_NODES];
+  bit                     init_start_now            [NUM_NODES];
+  int                     refresh_anchor            [NUM_NODES];
+  int                     pick_pointer = 0;
+  int                     pick_expected = -1;
   int                     backlog_due_cycle         [        $];
   int                     backlog_due_dest          [        $];
   int                     backlog_due_value         [        $];
@@ -282,8 +294,8 @@ module tb_tx_flow #(
       disabled_prev[dest]      = 1'b1;
       ack_prev[dest]           = 1'b0;
       resync_prev[dest]        = 1'b0;
-      load_cycle[dest]         = cycle;
-      wait_cycle[dest]         = cycle;
+      load_cycle[dest]         = cycle + 1;
+      wait_cycle[dest]         = cycle + 1;
       limit_model[dest]        = '0;
       sent_model[dest]         = '0;
       sent_start[dest]         = '0;
@@ -305,7 +317,13 @@ module tb_tx_flow #(
       reason_cycle[dest]       = 0;
       reason_latest[dest]      = 0;
       peer_up[dest]            = 1'b0;
+      status_due[dest]         = 1'b0;
+      init_due[dest]           = 1'b0;
+      moved_now[dest]          = 1'b0;
+      refresh_anchor[dest]     = cycle + 1;
     end
+    pick_pointer  = 0;
+    pick_expected = -1;
     for (int lane = 0; lane < LANES; lane++) begin
       lane_prev_valid[lane]    = 1'b0;
       outcome_prev_valid[lane] = 1'b0;
@@ -332,6 +350,7 @@ module tb_tx_flow #(
   // The first reason since the last STATUS bounds the wait, and the latest
   // decides whether a STATUS loaded since then covers it
   task automatic set_reason(int dest);
+    moved_now[dest] = 1'b1;
     if (!reason[dest]) reason_cycle[dest] = cycle;
     reason[dest] = 1'b1;
     reason_latest[dest] = cycle;
@@ -611,6 +630,18 @@ module tb_tx_flow #(
     if (!status_msg_valid && status_valid_prev && !status_taken_prev) begin
       fail("STATUS withdrawn before ready");
     end
+    if (fresh != (pick_expected >= 0)) begin
+      fail($sformatf(
+           "STATUS %s, expected %s",
+           fresh ? "loaded" : "not loaded",
+           (pick_expected >= 0) ? $sformatf(
+               "flow %0d", pick_expected
+           ) : "none"
+           ));
+    end else if (fresh && int'(status_msg_dest) != pick_expected) begin
+      fail($sformatf(
+           "STATUS for flow %0d, round robin expected flow %0d", status_msg_dest, pick_expected));
+    end
     if (fresh) begin
       int dest = int'(status_msg_dest);
       int loaded = cycle - 1;
@@ -663,31 +694,23 @@ module tb_tx_flow #(
       if (reason[dest] && reason_latest[dest] < loaded) reason[dest] = 1'b0;
       else if (reason[dest]) reason_cycle[dest] = reason_latest[dest];
 
-      // The peer answers every INIT with an ACK
+      // The peer answers every INIT with an ACK, sometimes joined in the same
+      // cycle by a second ACK or a plain CREDIT, on either lane
       if (status_msg_init) begin
         int delay = rand_range(2, ack_delay_max);
+        bit second = (rand_range(1, 100) <= double_ack_percent);
+        bit second_first = second && (rand_range(0, 1) == 1);
+        bit [COUNT_W-1:0] base = sent_model[dest] + COUNT_W'(rand_range(0, 2));
+        bit [COUNT_W-1:0] limit = peer_granted[dest] + COUNT_W'(rand_range(-3, 5));
+        bit second_ack = (rand_range(0, 1) == 1);
+        if (newer(base, limit)) limit = base;
         peer_up[dest] = 1'b1;
-        credit_due_cycle.push_back(cycle + delay);
-        credit_due_dest.push_back(dest);
-        credit_due_limit.push_back(int'(peer_granted[dest]));
-        credit_due_base.push_back(int'(sent_model[dest]));
-        credit_due_ack.push_back(1'b1);
-        credit_due_resync.push_back(1'b0);
+        if (second_first) queue_credit(cycle + delay, dest, limit, base, second_ack, 1'b0);
+        queue_credit(cycle + delay, dest, peer_granted[dest], sent_model[dest], 1'b1, 1'b0);
+        if (second && !second_first)
+          queue_credit(cycle + delay, dest, limit, base, second_ack, 1'b0);
+        if (second && newer(limit, peer_granted[dest])) peer_granted[dest] = limit;
         acks++;
-
-        // A second ACK in the same cycle, with another limit
-        if (rand_range(1, 100) <= double_ack_percent) begin
-          bit [COUNT_W-1:0] base = sent_model[dest] + COUNT_W'(rand_range(0, 2));
-          bit [COUNT_W-1:0] limit = peer_granted[dest] + COUNT_W'(rand_range(-3, 5));
-          if (newer(base, limit)) limit = base;
-          if (newer(limit, peer_granted[dest])) peer_granted[dest] = limit;
-          credit_due_cycle.push_back(cycle + delay);
-          credit_due_dest.push_back(dest);
-          credit_due_limit.push_back(int'(limit));
-          credit_due_base.push_back(int'(base));
-          credit_due_ack.push_back(1'b1);
-          credit_due_resync.push_back(1'b0);
-        end
       end
     end
 
@@ -714,6 +737,49 @@ module tb_tx_flow #(
     end
     status_valid_prev = status_msg_valid;
     status_taken_prev = status_msg_valid && status_msg_ready;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // The STATUS pick of this cycle, round robin over the eligible flows
+  // ---------------------------------------------------------------------------
+  function automatic bit refresh_due(int dest);
+    return cycle - refresh_anchor[dest] >= int'(cfg_refresh_period) + 1;
+  endfunction
+
+  task automatic predict_pick();
+    bit free = !status_msg_valid || status_msg_ready;
+    bit eligible[NUM_NODES];
+    pick_expected = -1;
+    for (int dest = 0; dest < NUM_NODES; dest++) begin
+      int state = state_of(dest);
+      bit start = (state == INIT) && (state_prev[dest] != INIT);
+      init_start_now[dest] = start;
+      if (state == INIT) eligible[dest] = init_due[dest] || start || refresh_due(dest);
+      else eligible[dest] = (state != DOWN) && (status_due[dest] || refresh_due(dest));
+    end
+    if (free) begin
+      for (int offset = 0; offset < NUM_NODES && pick_expected < 0; offset++) begin
+        int dest = (pick_pointer + offset) % NUM_NODES;
+        if (eligible[dest]) pick_expected = dest;
+      end
+    end
+    if (pick_expected >= 0) pick_pointer = (pick_expected + 1) % NUM_NODES;
+  endtask
+
+  // Due flags at the end of the cycle, once this cycle's events are known
+  task automatic update_dues();
+    for (int dest = 0; dest < NUM_NODES; dest++) begin
+      int state = state_of(dest);
+      bit picked = (pick_expected == dest);
+      bit start = init_start_now[dest];
+      if (state == DOWN) status_due[dest] = 1'b0;
+      else if (moved_now[dest]) status_due[dest] = 1'b1;
+      else if (picked) status_due[dest] = 1'b0;
+      if (state != INIT || picked) init_due[dest] = 1'b0;
+      else if (start) init_due[dest] = 1'b1;
+      if (picked) refresh_anchor[dest] = cycle;
+      moved_now[dest] = 1'b0;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -792,6 +858,16 @@ module tb_tx_flow #(
     cell_room <= ROOM_W'(QUEUE_DEPTH - queue_count);
   endtask
 
+  task automatic queue_credit(int due, int dest, bit [COUNT_W-1:0] limit, bit [COUNT_W-1:0] base,
+                              bit ack, bit resync);
+    credit_due_cycle.push_back(due);
+    credit_due_dest.push_back(dest);
+    credit_due_limit.push_back(int'(limit));
+    credit_due_base.push_back(int'(base));
+    credit_due_ack.push_back(ack);
+    credit_due_resync.push_back(resync);
+  endtask
+
   task automatic drive_peer();
     int sent_now = 0;
     logic [LANES-1:0] valid_next = '0;
@@ -863,13 +939,23 @@ module tb_tx_flow #(
       backlog_due_value.push_back(value);
     end
     status_msg_ready <= (rand_range(1, 100) <= status_ready_percent);
+    // Peers and the node are disabled for a while, then enabled again
     if (peer_toggle_per_mille > 0 && rand_range(1, 1000) <= peer_toggle_per_mille) begin
       int dest = rand_range(0, active_dests - 1);
-      cfg_peer_enable[dest] <= ~cfg_peer_enable[dest];
-      if (cfg_peer_enable[dest]) peer_up[dest] = 1'b0;
+      cfg_peer_enable[dest] <= 1'b0;
+      peer_up[dest]   = 1'b0;
+      peer_back[dest] = cycle + rand_range(1, 300);
+    end
+    for (int dest = 0; dest < NUM_NODES; dest++) begin
+      if (!cfg_peer_enable[dest] && cycle >= peer_back[dest]) cfg_peer_enable[dest] <= 1'b1;
     end
     if (inactive_per_mille > 0 && rand_range(1, 1000) <= inactive_per_mille) begin
-      node_active <= ~node_active;
+      node_active <= 1'b0;
+      node_back = cycle + rand_range(1, 300);
+    end
+    if (node_back >= 0 && cycle >= node_back) begin
+      node_active <= 1'b1;
+      node_back = -1;
     end
   endtask
 
@@ -895,9 +981,11 @@ module tb_tx_flow #(
       check_events();
       police();
       check_status();
+      predict_pick();
       apply_credits();
       check_ready();
       update_flows();
+      update_dues();
       drive_queue();
       drive_lanes();
       drive_peer();
@@ -919,6 +1007,13 @@ module tb_tx_flow #(
       "random": begin
         resync_per_mille = 2;
         peer_toggle_per_mille = 3;
+        inactive_per_mille = 1;
+        overdraw_percent = 5;
+        double_ack_percent = 20;
+        ack_delay_max = 250;
+        backlog_percent = 40;
+        pop_percent = 60;
+        status_ready_percent = 60;
       end
       "backpressure": begin
         pop_percent = 20;
@@ -973,6 +1068,12 @@ module tb_tx_flow #(
     void'($value$plusargs("QUIET=%d", cfg_quiet_time));
     void'($value$plusargs("REFRESH=%d", cfg_refresh_period));
     void'($value$plusargs("STEP=%d", cfg_status_step));
+    void'($value$plusargs("DESTS=%d", active_dests));
+    void'($value$plusargs("OVERDRAW=%d", overdraw_percent));
+    void'($value$plusargs("GRANT_PERCENT=%d", grant_percent));
+    void'($value$plusargs("GRANT_MAX=%d", grant_max));
+    void'($value$plusargs("RESET=%d", reset_at));
+    if ($test$plusargs("RESET_ACTIVE")) reset_active = 1'b1;
     if (active_dests > NUM_NODES) active_dests = NUM_NODES;
     status_bound = 16 + 4 * NUM_NODES * 100 / (status_ready_percent > 0 ? status_ready_percent : 1);
   endtask
@@ -991,9 +1092,12 @@ module tb_tx_flow #(
     node_active <= 1'b1;
     for (int step = 0; step < run_cycles; step++) begin
       @(posedge clk);
+      // The block disables the node on a core reset. The unit is also reset
+      // with the node left active, where every flow must still wait its
+      // quiet time from the first cycle after the reset.
       if (step == reset_at) begin
         rst_n <= 1'b0;
-        node_active <= 1'b0;
+        if (!reset_active) node_active <= 1'b0;
         repeat (4) @(posedge clk);
         rst_n <= 1'b1;
         repeat (3) @(posedge clk);
@@ -1012,7 +1116,11 @@ module tb_tx_flow #(
     inactive_per_mille = 0;
     backlog_percent = 0;
     pop_percent = 100;
-    repeat (ack_delay_max + WINDOW + 100) @(posedge clk);
+    // Long enough for a flow enabled at the very end to come up and pulse
+    // its whole window
+    repeat (300 + 2 * int'(cfg_quiet_time) + ack_delay_max + int'(cfg_refresh_period) + WINDOW +
+            200)
+    @(posedge clk);
     #1;
     for (int dest = 0; dest < NUM_NODES; dest++) begin
       if (state_of(dest) == UP && issued_model[dest] != limit_model[dest]) begin
