@@ -157,19 +157,22 @@ than ``SENT``. When both lanes go to one destination and lane 0 is sent, lane
 credit left lane 1 is dropped for NO_CREDIT. A lane that is not sent reports
 NO_CREDIT when its flow is UP and FLOW_DOWN otherwise.
 
-A CREDIT on ``credit_in_*`` in cycle ``t`` updates the flow at the end of
-``t`` and counts for cells policed from ``t+1`` on. Link receive presents a
-CREDIT two cycles after its link handshake, so a CREDIT applies to every cell
-whose lane handshake is at least 2 cycles after the CREDIT's link handshake.
-This is inside the 4 cycles of the specification's section 7.1.
+A CREDIT on ``credit_in_*`` in cycle ``t`` is registered on entry, updates
+the flow at the end of ``t+1`` and counts for cells policed from ``t+2`` on.
+The register is there because the limit compare behind the 32-way
+destination mux does not fit in the cycle with the unit's input budget. Link
+receive presents a CREDIT two cycles after its link handshake, so a CREDIT
+applies to every cell whose lane handshake is at least 3 cycles after the
+CREDIT's link handshake. This is inside the 4 cycles of the specification's
+section 7.1.
 
 3.4 Received CREDITs
 --------------------
 
-Each credit lane compares its LIMIT with the limit of its flow, and the two
-lanes compare their limits with each other. A lane with RESYNC set carries no
-limit. The updates of one flow in a cycle are listed below, with ``s`` the
-flow state at the start of the cycle.
+Each registered credit lane compares its LIMIT with the limit of its flow,
+and the two lanes compare their limits with each other. A lane with RESYNC set
+carries no limit. The updates of one flow in a cycle are listed below, with
+``s`` the flow state at the start of the cycle.
 
 .. table:: CREDIT updates of one flow
 
@@ -190,8 +193,8 @@ is set to ``SENT``, and while the flow is UP and stays UP a pulse is given and
 the count raised in every cycle where it differs from ``LIMIT``. This is the
 ``PENDING`` of the specification's section 6.1, since ``LIMIT - issued``
 starts at ``LIMIT - SENT`` and grows with every raise. A raise in cycle ``t``
-on ``credit_in_*`` gives its first pulse on ``m_credit`` in ``t+2``, which is
-4 cycles after the CREDIT's link handshake against the 6 of the
+on ``credit_in_*`` gives its first pulse on ``m_credit`` in ``t+3``, which is
+5 cycles after the CREDIT's link handshake against the 6 of the
 specification's section 7.2. ``m_credit`` and ``m_dest_up`` are registers, and
 a pulse is only given in a cycle where the flow remains UP, so a pulse is never
 seen without ``m_dest_up``.
@@ -232,8 +235,9 @@ as an ACK arrives in WAIT, the flow enters UP with the counts of that ACK.
 Each flow keeps the backlog, its status number and the sent count and
 backlog of its last STATUS. A backlog report is registered on entry and taken
 in the next cycle, so a STATUS loaded two cycles after the report carries it.
-The events below raise a STATUS request for a flow that is not DOWN, each in
-the cycle after its cause.
+The events below raise a STATUS request for a flow that is not DOWN. Each is
+found in the cycle after its cause and registered, because the mux, subtract
+and compare fill that cycle, and it raises the request in the cycle after.
 
 * A backlog report moves the backlog between zero and non-zero.
 * A backlog report is at least ``cfg_status_step`` away from the backlog of

@@ -111,6 +111,31 @@ module ick_fab_tx_flow #(
   assign s_tx_ready = ready_reg;
 
   // ===========================================================================
+  // Received CREDITs
+  // ===========================================================================
+  // CREDITs are registered on entry. The limit compare through the 32-way
+  // destination mux does not fit behind the unit's input budget.
+  reg [        LANES-1:0] credit_valid_reg;
+  reg [ LANES*NODE_W-1:0] credit_src_reg;
+  reg [LANES*COUNT_W-1:0] credit_limit_reg;
+  reg [LANES*COUNT_W-1:0] credit_base_reg;
+  reg [        LANES-1:0] credit_ack_reg;
+  reg [        LANES-1:0] credit_resync_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) credit_valid_reg <= {LANES{1'b0}};
+    else credit_valid_reg <= credit_in_valid;
+  end
+
+  always @(posedge clk) begin
+    credit_src_reg    <= credit_in_src;
+    credit_limit_reg  <= credit_in_limit;
+    credit_base_reg   <= credit_in_base;
+    credit_ack_reg    <= credit_in_ack;
+    credit_resync_reg <= credit_in_resync;
+  end
+
+  // ===========================================================================
   // Flow states, policing and credits
   // ===========================================================================
   wire [            LANES-1:0] lane_sent;
@@ -138,12 +163,12 @@ module ick_fab_tx_flow #(
       .lane_sent       (lane_sent),
       .lane_kind       (lane_kind),
       .lane_seq        (lane_seq),
-      .credit_in_valid (credit_in_valid),
-      .credit_in_src   (credit_in_src),
-      .credit_in_limit (credit_in_limit),
-      .credit_in_base  (credit_in_base),
-      .credit_in_ack   (credit_in_ack),
-      .credit_in_resync(credit_in_resync),
+      .credit_in_valid (credit_valid_reg),
+      .credit_in_src   (credit_src_reg),
+      .credit_in_limit (credit_limit_reg),
+      .credit_in_base  (credit_base_reg),
+      .credit_in_ack   (credit_ack_reg),
+      .credit_in_resync(credit_resync_reg),
       .flow_state      (flow_state),
       .flow_sent       (flow_sent),
       .init_start      (init_start),

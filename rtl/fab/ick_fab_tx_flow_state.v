@@ -243,9 +243,11 @@ module ick_fab_tx_flow_state #(
       end
 
       // Pulses owed are limit - issued, counted only while the flow stays UP,
-      // and issued restarts from sent on every entry to UP
+      // and issued restarts from sent on every entry to UP. No cell is sent
+      // in WAIT, so the entry value skips the policing writes.
       always @(posedge clk) begin
-        if (in_wait && (state_next == `ICK_FAB_TX_UP)) issued_reg <= sent_next;
+        if (in_wait && (state_next == `ICK_FAB_TX_UP))
+          issued_reg <= ack_taken ? ack_base : sent_reg;
         else if (pulse_next) issued_reg <= issued_reg + 1'b1;
       end
 

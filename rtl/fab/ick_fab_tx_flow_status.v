@@ -64,8 +64,11 @@ module ick_fab_tx_flow_status #(
 
   wire [BACKLOG_W-1:0] report_old = backlog_all[report_dest_reg*BACKLOG_W+:BACKLOG_W];
   wire [BACKLOG_W-1:0] report_last = last_backlog_all[report_dest_reg*BACKLOG_W+:BACKLOG_W];
-  wire [BACKLOG_W-1:0] report_moved = (report_cells_reg >= report_last) ?
-      report_cells_reg - report_last : report_last - report_cells_reg;
+  // Both differences are formed at once, and the borrow picks one
+  wire [BACKLOG_W:0] report_rise = {1'b0, report_cells_reg} - {1'b0, report_last};
+  wire [BACKLOG_W-1:0] report_fall = report_last - report_cells_reg;
+  wire [BACKLOG_W-1:0] report_moved =
+      report_rise[BACKLOG_W] ? report_fall : report_rise[BACKLOG_W-1:0];
   wire                 report_crossed = (report_old == {BACKLOG_W{1'b0}}) !=
       (report_cells_reg == {BACKLOG_W{1'b0}});
   wire                 report_event = report_valid_reg && (report_crossed ||
@@ -85,6 +88,31 @@ module ick_fab_tx_flow_status #(
       sent_event[lane] = sent_valid[lane] && (sent_moved[lane] != {COUNT_W{1'b0}}) &&
           (sent_moved[lane] >= cfg_status_step);
     end
+  end
+
+  // ===========================================================================
+  // Registered events
+  // ===========================================================================
+  // The compares above end in a register, and the request is raised one cycle
+  // later, because the mux, subtract and compare fill the cycle.
+  reg                    event_report_reg;
+  reg [      NODE_W-1:0] event_report_dest_reg;
+  reg [       LANES-1:0] event_sent_reg;
+  reg [LANES*NODE_W-1:0] event_sent_dest_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_report_reg <= 1'b0;
+      event_sent_reg   <= {LANES{1'b0}};
+    end else begin
+      event_report_reg <= report_event;
+      event_sent_reg   <= sent_event;
+    end
+  end
+
+  always @(posedge clk) begin
+    event_report_dest_reg <= report_dest_reg;
+    event_sent_dest_reg   <= sent_dest;
   end
 
   // ===========================================================================
@@ -143,9 +171,9 @@ module ick_fab_tx_flow_status #(
       wire picked = pick_valid && (pick == flow);
 
       wire reported = report_valid_reg && (report_dest_reg == flow);
-      wire                 moved = (reported && report_event) ||
-          (sent_event[0] && (sent_dest[0+:NODE_W] == flow)) ||
-          (sent_event[1] && (sent_dest[NODE_W+:NODE_W] == flow));
+      wire moved = (event_report_reg && (event_report_dest_reg == flow)) ||
+          (event_sent_reg[0] && (event_sent_dest_reg[0+:NODE_W] == flow)) ||
+          (event_sent_reg[1] && (event_sent_dest_reg[NODE_W+:NODE_W] == flow));
 
       always @(posedge clk) begin
         if (!rst_n) begin

@@ -34,7 +34,7 @@ module tb_tx_flow #(
   // Cycles a flow may owe pulses without giving one, and from a CREDIT on
   // credit_in to the first pulse it raises
   localparam int PULSE_GAP = 3;
-  localparam int PULSE_LATENCY = 2;
+  localparam int PULSE_LATENCY = 3;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -135,128 +135,139 @@ module tb_tx_flow #(
   // ===========================================================================
   // Test knobs
   // ===========================================================================
-  string                  test_name;
-  int                     run_cycles = 6000;
-  int                     send_percent = 60;
-  int                     overdraw_percent = 2;
-  int                     down_send_percent = 2;
-  int                     pop_percent = 80;
-  bit                     full_rate = 1'b0;
-  int                     status_ready_percent = 80;
-  int                     backlog_percent = 20;
-  int                     backlog_max = 64;
-  int                     grant_percent = 30;
-  int                     grant_max = 16;
-  int                     old_credit_percent = 5;
-  int                     resync_per_mille = 0;
-  int                     peer_toggle_per_mille = 0;
-  int                     inactive_per_mille = 0;
-  int                     ack_delay_max = 20;
-  int                     double_ack_percent = 0;
-  int                     active_dests = NUM_NODES;
-  int                     reset_at = -1;
-  bit                     reset_active = 1'b0;
-  int                     peer_back                 [NUM_NODES];
-  int                     node_back = -1;
-  int                     warmup_cycles = 0;
-  int                     errors = 0;
+  string               test_name;
+  int                  run_cycles = 6000;
+  int                  send_percent = 60;
+  int                  overdraw_percent = 2;
+  int                  down_send_percent = 2;
+  int                  pop_percent = 80;
+  bit                  full_rate = 1'b0;
+  int                  status_ready_percent = 80;
+  int                  backlog_percent = 20;
+  int                  backlog_max = 64;
+  int                  grant_percent = 30;
+  int                  grant_max = 16;
+  int                  old_credit_percent = 5;
+  int                  resync_per_mille = 0;
+  int                  peer_toggle_per_mille = 0;
+  int                  inactive_per_mille = 0;
+  int                  ack_delay_max = 20;
+  int                  double_ack_percent = 0;
+  int                  active_dests = NUM_NODES;
+  int                  reset_at = -1;
+  bit                  reset_active = 1'b0;
+  int                  peer_back                 [NUM_NODES];
+  int                  node_back = -1;
+  int                  warmup_cycles = 0;
+  int                  errors = 0;
 
   // ===========================================================================
   // Reference model state
   // ===========================================================================
-  int                     cycle = 0;
-  int                     status_bound;
+  int                  cycle = 0;
+  int                  status_bound;
 
   // Flow states as seen last cycle, and the events of last cycle
-  int                     state_prev                [NUM_NODES];
-  bit                     disabled_prev             [NUM_NODES];
-  bit                     ack_prev                  [NUM_NODES];
-  bit                     resync_prev               [NUM_NODES];
-  int                     load_cycle                [NUM_NODES];
-  int                     wait_cycle                [NUM_NODES];
+  int                  state_prev                [NUM_NODES];
+  bit                  disabled_prev             [NUM_NODES];
+  bit                  ack_prev                  [NUM_NODES];
+  bit                  resync_prev               [NUM_NODES];
+  int                  load_cycle                [NUM_NODES];
+  int                  wait_cycle                [NUM_NODES];
 
   // Credit and numbering state
-  bit     [  COUNT_W-1:0] limit_model               [NUM_NODES];
-  bit     [  COUNT_W-1:0] sent_model                [NUM_NODES];
-  bit     [  COUNT_W-1:0] sent_start                [NUM_NODES];
-  bit     [  COUNT_W-1:0] sent_start_prev           [NUM_NODES];
-  bit     [  COUNT_W-1:0] issued_model              [NUM_NODES];
-  int                     pulse_wait                [NUM_NODES];
-  int                     raise_cycle               [NUM_NODES];
+  bit    [COUNT_W-1:0] limit_model               [NUM_NODES];
+  bit    [COUNT_W-1:0] sent_model                [NUM_NODES];
+  bit    [COUNT_W-1:0] sent_start                [NUM_NODES];
+  bit    [COUNT_W-1:0] sent_start_prev           [NUM_NODES];
+  bit    [COUNT_W-1:0] issued_model              [NUM_NODES];
+  int                  pulse_wait                [NUM_NODES];
+
+  typedef struct {
+    bit               valid;
+    int               src;
+    bit [COUNT_W-1:0] limit;
+    bit [COUNT_W-1:0] base;
+    bit               ack;
+    bit               resync;
+  } credit_t;
+  credit_t                 credit_taken             [    LANES];
+  int                      raise_cycle              [NUM_NODES];
 
   // Upstream: credits held and the cells of last cycle
-  int                     upstream_credits          [NUM_NODES];
-  bit                     overdrawn                 [NUM_NODES];
-  bit                     lane_prev_valid           [    LANES];
-  int                     lane_prev_dest            [    LANES];
-  bit                     lane_prev_credit          [    LANES];
-  bit                     lane_drive_credit         [    LANES];
-  bit                     lane_prev_eop             [    LANES];
-  bit     [   DATA_W-1:0] lane_prev_data            [    LANES];
-  int                     outcome_prev              [    LANES];
-  int                     outcome_prev_dest         [    LANES];
-  bit                     outcome_prev_valid        [    LANES];
-  int                     handshakes_prev = 0;
-  bit     [    LANES-1:0] ready_expected = '0;
+  int                      upstream_credits         [NUM_NODES];
+  bit                      overdrawn                [NUM_NODES];
+  bit                      lane_prev_valid          [    LANES];
+  int                      lane_prev_dest           [    LANES];
+  bit                      lane_prev_credit         [    LANES];
+  bit                      lane_drive_credit        [    LANES];
+  bit                      lane_prev_eop            [    LANES];
+  bit      [   DATA_W-1:0] lane_prev_data           [    LANES];
+  int                      outcome_prev             [    LANES];
+  int                      outcome_prev_dest        [    LANES];
+  bit                      outcome_prev_valid       [    LANES];
+  int                      handshakes_prev = 0;
+  bit      [    LANES-1:0] ready_expected = '0;
 
   // Queue of link transmit
-  int                     queue_count = 0;
+  int                      queue_count = 0;
 
   // STATUS state
-  bit     [  COUNT_W-1:0] number_model              [NUM_NODES];
-  bit     [  COUNT_W-1:0] status_sent               [NUM_NODES];
-  bit     [BACKLOG_W-1:0] status_backlog            [NUM_NODES];
-  bit     [BACKLOG_W-1:0] backlog_model             [NUM_NODES];
-  bit     [BACKLOG_W-1:0] backlog_start             [NUM_NODES];
-  bit     [BACKLOG_W-1:0] backlog_start_prev        [NUM_NODES];
-  int                     last_load                 [NUM_NODES];
-  int                     init_entry                [NUM_NODES];
-  int                     reason_cycle              [NUM_NODES];
-  int                     reason_latest             [NUM_NODES];
-  bit                     reason                    [NUM_NODES];
-  bit                     status_valid_prev = 1'b0;
-  bit                     status_taken_prev = 1'b0;
+  bit      [  COUNT_W-1:0] number_model             [NUM_NODES];
+  bit      [  COUNT_W-1:0] status_sent              [NUM_NODES];
+  bit      [BACKLOG_W-1:0] status_backlog           [NUM_NODES];
+  bit      [BACKLOG_W-1:0] backlog_model            [NUM_NODES];
+  bit      [BACKLOG_W-1:0] backlog_start            [NUM_NODES];
+  bit      [BACKLOG_W-1:0] backlog_start_prev       [NUM_NODES];
+  int                      last_load                [NUM_NODES];
+  int                      init_entry               [NUM_NODES];
+  int                      reason_cycle             [NUM_NODES];
+  int                      reason_latest            [NUM_NODES];
+  bit                      reason                   [NUM_NODES];
+  bit                      status_valid_prev = 1'b0;
+  bit                      status_taken_prev = 1'b0;
   // Requests of the STATUS pick: the due flags, the refresh anchor (the cycle
   // whose time stamp the refresh timer holds), the pointer and the pick
-  bit                     status_due                [NUM_NODES];
-  bit                     init_due                  [NUM_NODES];
-  bit                     moved_now                 [NUM_NODES];
-  bit                     init_start_now            [NUM_NODES];
-  int                     refresh_anchor            [NUM_NODES];
-  int                     pick_pointer = 0;
-  int                     pick_expected = -1;
-  int                     backlog_due_cycle         [        $];
-  int                     backlog_due_dest          [        $];
-  int                     backlog_due_value         [        $];
-  int                     sent_check_cycle          [        $];
-  int                     sent_check_dest           [        $];
-  int                     sent_check_value          [        $];
+  bit                      status_due               [NUM_NODES];
+  bit                      init_due                 [NUM_NODES];
+  bit                      moved_now                [NUM_NODES];
+  bit                      init_start_now           [NUM_NODES];
+  int                      refresh_anchor           [NUM_NODES];
+  int                      pick_pointer = 0;
+  int                      pick_expected = -1;
+  int                      backlog_due_cycle        [        $];
+  int                      backlog_due_dest         [        $];
+  int                      backlog_due_value        [        $];
+  int                      sent_check_cycle         [        $];
+  int                      event_dest               [        $];
+  int                      sent_check_dest          [        $];
+  int                      sent_check_value         [        $];
 
   // Peer receiver
-  bit     [  COUNT_W-1:0] peer_granted              [NUM_NODES];
-  bit                     peer_up                   [NUM_NODES];
-  int                     credit_due_cycle          [        $];
-  int                     credit_due_dest           [        $];
-  int                     credit_due_limit          [        $];
-  int                     credit_due_base           [        $];
-  bit                     credit_due_ack            [        $];
-  bit                     credit_due_resync         [        $];
+  bit      [  COUNT_W-1:0] peer_granted             [NUM_NODES];
+  bit                      peer_up                  [NUM_NODES];
+  int                      credit_due_cycle         [        $];
+  int                      credit_due_dest          [        $];
+  int                      credit_due_limit         [        $];
+  int                      credit_due_base          [        $];
+  bit                      credit_due_ack           [        $];
+  bit                      credit_due_resync        [        $];
 
   // Counts
-  longint                 cells_sent = 0;
-  longint                 no_credit_drops = 0;
-  longint                 flow_down_drops = 0;
-  longint                 pulses = 0;
-  longint                 statuses = 0;
-  longint                 init_statuses = 0;
-  longint                 acks = 0;
-  longint                 resyncs = 0;
-  longint                 credit_pairs = 0;
-  longint                 same_dest_pairs = 0;
-  longint                 last_credit_splits = 0;
-  longint                 measure_cycles = 0;
-  longint                 measure_both_ready = 0;
-  longint                 measure_both_taken = 0;
+  longint                  cells_sent = 0;
+  longint                  no_credit_drops = 0;
+  longint                  flow_down_drops = 0;
+  longint                  pulses = 0;
+  longint                  statuses = 0;
+  longint                  init_statuses = 0;
+  longint                  acks = 0;
+  longint                  resyncs = 0;
+  longint                  credit_pairs = 0;
+  longint                  same_dest_pairs = 0;
+  longint                  last_credit_splits = 0;
+  longint                  measure_cycles = 0;
+  longint                  measure_both_ready = 0;
+  longint                  measure_both_taken = 0;
 
   function automatic int rand_range(int low, int high);
     if (high <= low) return low;
@@ -337,6 +348,8 @@ module tb_tx_flow #(
     backlog_due_dest.delete();
     backlog_due_value.delete();
     sent_check_cycle.delete();
+    event_dest.delete();
+    foreach (credit_taken[lane]) credit_taken[lane].valid = 1'b0;
     sent_check_dest.delete();
     sent_check_value.delete();
     credit_due_cycle.delete();
@@ -533,6 +546,8 @@ module tb_tx_flow #(
   // ---------------------------------------------------------------------------
   // Received CREDITs of this cycle
   // ---------------------------------------------------------------------------
+  // The unit registers CREDITs on entry, so last cycle's CREDITs meet this
+  // cycle's flow states
   task automatic apply_credits();
     for (int dest = 0; dest < NUM_NODES; dest++) begin
       int state = state_of(dest);
@@ -543,25 +558,25 @@ module tb_tx_flow #(
       ack_prev[dest] = 1'b0;
       resync_prev[dest] = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        hit[lane] = credit_in_valid[lane] && int'(credit_in_src[lane*NODE_W+:NODE_W]) == dest;
-        usable[lane] = hit[lane] && !credit_in_resync[lane];
-        limit[lane] = credit_in_limit[lane*COUNT_W+:COUNT_W];
-        if (hit[lane] && credit_in_resync[lane] && state == UP) resync_prev[dest] = 1'b1;
-        if (usable[lane] && credit_in_ack[lane]) any_ack = 1'b1;
+        hit[lane] = credit_taken[lane].valid && credit_taken[lane].src == dest;
+        usable[lane] = hit[lane] && !credit_taken[lane].resync;
+        limit[lane] = credit_taken[lane].limit;
+        if (hit[lane] && credit_taken[lane].resync && state == UP) resync_prev[dest] = 1'b1;
+        if (usable[lane] && credit_taken[lane].ack) any_ack = 1'b1;
       end
       if (hit[0] && hit[1]) credit_pairs++;
 
       if ((state == INIT || state == WAIT) && any_ack) begin
         int chosen;
         bit [COUNT_W-1:0] new_limit;
-        if (usable[0] && credit_in_ack[0] && usable[1] && credit_in_ack[1]) begin
+        if (usable[0] && credit_taken[0].ack && usable[1] && credit_taken[1].ack) begin
           chosen = newer(limit[1], limit[0]) ? 1 : 0;
         end else begin
-          chosen = (usable[1] && credit_in_ack[1]) ? 1 : 0;
+          chosen = (usable[1] && credit_taken[1].ack) ? 1 : 0;
         end
         new_limit = limit[chosen];
         if (usable[1-chosen] && newer(limit[1-chosen], new_limit)) new_limit = limit[1-chosen];
-        sent_model[dest]  = credit_in_base[chosen*COUNT_W+:COUNT_W];
+        sent_model[dest]  = credit_taken[chosen].base;
         limit_model[dest] = new_limit;
         if (state == INIT) ack_prev[dest] = 1'b1;
       end else if (state == WAIT || state == UP) begin
@@ -574,10 +589,20 @@ module tb_tx_flow #(
           end
         end
         if (found && newer(best, limit_model[dest])) begin
-          if (state == UP && limit_model[dest] == issued_model[dest]) raise_cycle[dest] = cycle;
+          if (state == UP && limit_model[dest] == issued_model[dest]) begin
+            raise_cycle[dest] = cycle - 1;
+          end
           limit_model[dest] = best;
         end
       end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      credit_taken[lane].valid = credit_in_valid[lane];
+      credit_taken[lane].src = int'(credit_in_src[lane*NODE_W+:NODE_W]);
+      credit_taken[lane].limit = credit_in_limit[lane*COUNT_W+:COUNT_W];
+      credit_taken[lane].base = credit_in_base[lane*COUNT_W+:COUNT_W];
+      credit_taken[lane].ack = credit_in_ack[lane];
+      credit_taken[lane].resync = credit_in_resync[lane];
     end
   endtask
 
@@ -595,13 +620,19 @@ module tb_tx_flow #(
       state_prev[dest] = state;
     end
 
+    // Events found last cycle raise a request now, unless the flow is DOWN
+    foreach (event_dest[index]) begin
+      if (state_of(event_dest[index]) != DOWN) set_reason(event_dest[index]);
+    end
+    event_dest.delete();
+
     // Sent counts checked against the status step one cycle after policing
     while (sent_check_cycle.size() > 0 && sent_check_cycle[0] < cycle) begin
       int dest = sent_check_dest.pop_front();
       int value = sent_check_value.pop_front();
       bit [COUNT_W-1:0] moved = COUNT_W'(value) - status_sent[dest];
       void'(sent_check_cycle.pop_front());
-      if (state_of(dest) != DOWN && moved != 0 && moved >= cfg_status_step) set_reason(dest);
+      if (moved != 0 && moved >= cfg_status_step) event_dest.push_back(dest);
     end
 
     // Backlog reports are checked one cycle after they are given
@@ -612,11 +643,9 @@ module tb_tx_flow #(
       void'(backlog_due_cycle.pop_front());
       moved = (value >= status_backlog[dest]) ? value - status_backlog[dest] :
           status_backlog[dest] - value;
-      if (state_of(
-              dest
-          ) != DOWN && (((value == 0) != (backlog_model[dest] == 0)) ||
-                        (moved != 0 && moved >= cfg_status_step))) begin
-        set_reason(dest);
+      if (((value == 0) != (backlog_model[dest] == 0)) ||
+          (moved != 0 && moved >= cfg_status_step)) begin
+        event_dest.push_back(dest);
       end
       backlog_model[dest] = value;
     end
