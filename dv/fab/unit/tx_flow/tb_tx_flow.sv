@@ -226,6 +226,7 @@ module tb_tx_flow #(
   bit                      reason                   [NUM_NODES];
   bit                      status_valid_prev = 1'b0;
   bit                      status_taken_prev = 1'b0;
+
   // Requests of the STATUS pick: the due flags, the refresh anchor (the cycle
   // whose time stamp the refresh timer holds), the pointer and the pick
   bit                      status_due               [NUM_NODES];
