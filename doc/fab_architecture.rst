@@ -297,7 +297,9 @@ as its source, taken when the word is placed.
 --------------
 
 Each unit has a testbench with its own reference model, and its checker is
-bound in every run. The tests of the transmit path are listed below.
+bound in every run. The first test of each list, ``random``, runs the widest
+mix at several sizes and settings. The tests of the transmit path are listed
+below.
 
 .. table:: Transmit path unit tests
 
@@ -323,7 +325,10 @@ bound in every run. The tests of the transmit path are listed below.
                                 status            Backlog reports with STATUS steps of 0, 1 and 8
                                 restart           RESYNC, peer disable and node inactive, short quiet
                                                   times
-                                reset_mid         Reset in mid-traffic
+                                stale_ack         Reset while an ACK is in flight, which then meets a
+                                                  DOWN flow and is ignored
+                                reset_mid         Reset in mid-traffic, with the node inactive or left
+                                                  active
    ===========================  ================  ===================================================
 
 4. Receive path

@@ -156,6 +156,7 @@ module tb_tx_flow #(
   int                  active_dests = NUM_NODES;
   int                  reset_at = -1;
   bit                  reset_active = 1'b0;
+  bit                  reset_on_ack = 1'b0;
   int                  peer_back                 [NUM_NODES];
   int                  node_back = -1;
   int                  warmup_cycles = 0;
@@ -246,6 +247,7 @@ module tb_tx_flow #(
 
   // Peer receiver
   bit      [  COUNT_W-1:0] peer_granted             [NUM_NODES];
+  bit      [  COUNT_W-1:0] peer_expected            [NUM_NODES];
   bit                      peer_up                  [NUM_NODES];
   int                      credit_due_cycle         [        $];
   int                      credit_due_dest          [        $];
@@ -264,6 +266,8 @@ module tb_tx_flow #(
   longint                  acks = 0;
   longint                  resyncs = 0;
   longint                  credit_pairs = 0;
+  longint                  down_credits = 0;
+  int                      reset_cycle = -1000;
   longint                  same_dest_pairs = 0;
   longint                  last_credit_splits = 0;
   longint                  measure_cycles = 0;
@@ -353,12 +357,6 @@ module tb_tx_flow #(
     foreach (credit_taken[lane]) credit_taken[lane].valid = 1'b0;
     sent_check_dest.delete();
     sent_check_value.delete();
-    credit_due_cycle.delete();
-    credit_due_dest.delete();
-    credit_due_limit.delete();
-    credit_due_base.delete();
-    credit_due_ack.delete();
-    credit_due_resync.delete();
   endtask
 
   // The first reason since the last STATUS bounds the wait, and the latest
@@ -506,6 +504,7 @@ module tb_tx_flow #(
                ));
         end
         sent_model[dest] = sent_model[dest] + 1'b1;
+        peer_expected[dest] = sent_model[dest];
         cells_sent++;
         sent_check_cycle.push_back(cycle);
         sent_check_dest.push_back(dest);
@@ -566,6 +565,7 @@ module tb_tx_flow #(
         if (usable[lane] && credit_taken[lane].ack) any_ack = 1'b1;
       end
       if (hit[0] && hit[1]) credit_pairs++;
+      if (state == DOWN && (hit[0] || hit[1]) && cycle - reset_cycle < 40) down_credits++;
 
       if ((state == INIT || state == WAIT) && any_ack) begin
         int chosen;
@@ -730,13 +730,13 @@ module tb_tx_flow #(
         int delay = rand_range(2, ack_delay_max);
         bit second = (rand_range(1, 100) <= double_ack_percent);
         bit second_first = second && (rand_range(0, 1) == 1);
-        bit [COUNT_W-1:0] base = sent_model[dest] + COUNT_W'(rand_range(0, 2));
+        bit [COUNT_W-1:0] base = peer_expected[dest] + COUNT_W'(rand_range(0, 2));
         bit [COUNT_W-1:0] limit = peer_granted[dest] + COUNT_W'(rand_range(-3, 5));
         bit second_ack = (rand_range(0, 1) == 1);
         if (newer(base, limit)) limit = base;
         peer_up[dest] = 1'b1;
         if (second_first) queue_credit(cycle + delay, dest, limit, base, second_ack, 1'b0);
-        queue_credit(cycle + delay, dest, peer_granted[dest], sent_model[dest], 1'b1, 1'b0);
+        queue_credit(cycle + delay, dest, peer_granted[dest], peer_expected[dest], 1'b1, 1'b0);
         if (second && !second_first)
           queue_credit(cycle + delay, dest, limit, base, second_ack, 1'b0);
         if (second && newer(limit, peer_granted[dest])) peer_granted[dest] = limit;
@@ -888,6 +888,11 @@ module tb_tx_flow #(
     cell_room <= ROOM_W'(QUEUE_DEPTH - queue_count);
   endtask
 
+  function automatic bit ack_in_flight();
+    foreach (credit_due_ack[index]) if (credit_due_ack[index]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic queue_credit(int due, int dest, bit [COUNT_W-1:0] limit, bit [COUNT_W-1:0] base,
                               bit ack, bit resync);
     credit_due_cycle.push_back(due);
@@ -906,7 +911,7 @@ module tb_tx_flow #(
     if (rand_range(1, 100) <= grant_percent) begin
       int dest = rand_range(0, active_dests - 1);
       if (peer_up[dest]) begin
-        bit [COUNT_W-1:0] ceiling = sent_model[dest] + COUNT_W'(WINDOW);
+        bit [COUNT_W-1:0] ceiling = peer_expected[dest] + COUNT_W'(WINDOW);
         bit [COUNT_W-1:0] grant = peer_granted[dest] + COUNT_W'(rand_range(0, grant_max));
         bit [COUNT_W-1:0] limit;
         if (newer(grant, ceiling)) grant = ceiling;
@@ -995,6 +1000,7 @@ module tb_tx_flow #(
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_model();
+      reset_cycle = cycle;
       cell_room <= ROOM_W'(QUEUE_DEPTH);
       s_tx_valid <= '0;
       credit_in_valid <= '0;
@@ -1088,6 +1094,14 @@ module tb_tx_flow #(
         inactive_per_mille = 2;
         ack_delay_max = 300;
       end
+      // The unit is reset while an ACK is in flight, which then meets a DOWN
+      // flow and is ignored
+      "stale_ack": begin
+        resync_per_mille = 10;
+        ack_delay_max = 20;
+        reset_at = 2000;
+        reset_on_ack = 1'b1;
+      end
       "reset_mid": begin
         resync_per_mille = 3;
         peer_toggle_per_mille = 3;
@@ -1125,6 +1139,7 @@ module tb_tx_flow #(
       // The block disables the node on a core reset. The unit is also reset
       // with the node left active, where every flow must still wait its
       // quiet time from the first cycle after the reset.
+      if (step == reset_at && reset_on_ack && !ack_in_flight()) reset_at++;
       if (step == reset_at) begin
         rst_n <= 1'b0;
         if (!reset_active) node_active <= 1'b0;
@@ -1162,11 +1177,14 @@ module tb_tx_flow #(
              cells_sent, no_credit_drops, last_credit_splits, flow_down_drops, same_dest_pairs);
     $display("pulses %0d, STATUS %0d (%0d INIT), ACK %0d, RESYNC %0d, CREDIT pairs %0d", pulses,
              statuses, init_statuses, acks, resyncs, credit_pairs);
+    $display("CREDITs met by a DOWN flow just after the reset %0d", down_credits);
     if (cells_sent == 0 || pulses == 0 || statuses == 0) fail("no traffic");
     if (test_name == "overdraw" && (no_credit_drops == 0 || last_credit_splits == 0)) begin
       fail("no lane 1 NO_CREDIT split");
     end
     if (test_name == "credits" && credit_pairs == 0) fail("no two CREDITs in one cycle");
+    if (test_name == "stale_ack" && down_credits == 0)
+      fail("no CREDIT met a DOWN flow after reset");
     if (test_name == "full_rate") begin
       $display("full rate: both lanes ready %0d and taken %0d of %0d cycles", measure_both_ready,
                measure_both_taken, measure_cycles);
