@@ -6,6 +6,8 @@ rtl/ick_apb_slave.v
 rtl/fab/ick_fab_link_tx.v
 rtl/fab/ick_fab_link_rx.v
 rtl/fab/ick_fab_tx_flow.v
+rtl/fab/ick_fab_reorder_bank.v
+rtl/fab/ick_fab_reorder_out.v
 rtl/fab/ick_fab_reorder.v
 rtl/fab/ick_fab_credit_sched.v
 rtl/fab/ick_fab_registers.v

@@ -1,0 +1,108 @@
+// =============================================================================
+// ick_fab_reorder_bank.v : one slot RAM bank with its write stash
+// =============================================================================
+module ick_fab_reorder_bank #(
+    parameter ROW_W       = 11,
+    parameter ENTRY_W     = 33,
+    parameter STASH_DEPTH = 4,
+    parameter COUNT_W     = 3
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire [        1:0] push,
+    input  wire [2*ROW_W-1:0] push_row,
+    input  wire [2*ENTRY_W-1:0] push_entry,
+    output wire [COUNT_W-1:0] count_next,
+    input  wire               rd_en,
+    input  wire [  ROW_W-1:0] rd_row,
+    output reg                fwd_hit,
+    output reg  [ENTRY_W-1:0] fwd_entry,
+    output wire [ENTRY_W-1:0] rd_entry
+);
+
+  localparam DEPTH = 1 << ROW_W;
+
+  // ---------------------------------------------------------------------------
+  // Stash, oldest entry first
+  // ---------------------------------------------------------------------------
+  reg  [      STASH_DEPTH-1:0] valid_reg;
+  reg  [STASH_DEPTH*ROW_W-1:0] row_reg;
+  reg  [STASH_DEPTH*ENTRY_W-1:0] entry_reg;
+  reg  [          COUNT_W-1:0] count_reg;
+
+  wire                         pop = valid_reg[0];
+  wire [          COUNT_W-1:0] kept = count_reg - {{(COUNT_W - 1) {1'b0}}, pop};
+  wire [          COUNT_W-1:0] second = kept + {{(COUNT_W - 1) {1'b0}}, push[0]};
+
+  assign count_next = kept + {{(COUNT_W - 1) {1'b0}}, push[0]} + {{(COUNT_W - 1) {1'b0}}, push[1]};
+
+  integer index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {STASH_DEPTH{1'b0}};
+      count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      for (index = 0; index < STASH_DEPTH; index = index + 1) begin
+        if (push[0] && (kept == index[COUNT_W-1:0])) begin
+          valid_reg[index] <= 1'b1;
+        end else if (push[1] && (second == index[COUNT_W-1:0])) begin
+          valid_reg[index] <= 1'b1;
+        end else if (pop) begin
+          valid_reg[index] <= (index + 1 < STASH_DEPTH) ? valid_reg[(index+1)%STASH_DEPTH] : 1'b0;
+        end
+      end
+      count_reg <= count_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < STASH_DEPTH; index = index + 1) begin
+      if (push[0] && (kept == index[COUNT_W-1:0])) begin
+        row_reg[index*ROW_W+:ROW_W]       <= push_row[0+:ROW_W];
+        entry_reg[index*ENTRY_W+:ENTRY_W] <= push_entry[0+:ENTRY_W];
+      end else if (push[1] && (second == index[COUNT_W-1:0])) begin
+        row_reg[index*ROW_W+:ROW_W]       <= push_row[ROW_W+:ROW_W];
+        entry_reg[index*ENTRY_W+:ENTRY_W] <= push_entry[ENTRY_W+:ENTRY_W];
+      end else if (pop && (index + 1 < STASH_DEPTH)) begin
+        row_reg[index*ROW_W+:ROW_W]       <= row_reg[((index+1)%STASH_DEPTH)*ROW_W+:ROW_W];
+        entry_reg[index*ENTRY_W+:ENTRY_W] <= entry_reg[((index+1)%STASH_DEPTH)*ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forward lookup, newest match wins
+  // ---------------------------------------------------------------------------
+  // The entry written in this cycle still counts, because the RAM returns
+  // undefined data for a read of the address it is writing.
+  always @(posedge clk) begin
+    if (rd_en) begin
+      fwd_hit   <= 1'b0;
+      fwd_entry <= entry_reg[0+:ENTRY_W];
+      for (index = 0; index < STASH_DEPTH; index = index + 1) begin
+        if (valid_reg[index] && (row_reg[index*ROW_W+:ROW_W] == rd_row)) begin
+          fwd_hit   <= 1'b1;
+          fwd_entry <= entry_reg[index*ENTRY_W+:ENTRY_W];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank RAM
+  // ---------------------------------------------------------------------------
+  ick_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (pop),
+      .wr_addr(row_reg[0+:ROW_W]),
+      .wr_data(entry_reg[0+:ENTRY_W]),
+      .rd_en  (rd_en),
+      .rd_addr(rd_row),
+      .rd_data(rd_entry)
+  );
+
+endmodule
