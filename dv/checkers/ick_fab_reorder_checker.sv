@@ -1,0 +1,196 @@
+// =============================================================================
+// ick_fab_reorder_checker.sv : bound assertions for the reorder unit
+// =============================================================================
+`include "ick_fab_defs.vh"
+
+// The unit's checkers share one file, so the module names differ from it
+/* verilator lint_off DECLFILENAME */
+
+module ick_fab_reorder_checker #(
+    `include "ick_fab_params.vh"
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [       `ICK_FAB_LANES-1:0]   arrival_valid,
+    input logic                               arrival_ready,
+    input logic [       `ICK_FAB_LANES-1:0]   m_rx_valid,
+    input logic [       `ICK_FAB_LANES-1:0]   m_rx_ready,
+    input logic [`ICK_FAB_LANES*NODE_W-1:0]   m_rx_src,
+    input logic [       `ICK_FAB_LANES-1:0]   m_rx_eop,
+    input logic [`ICK_FAB_LANES*DATA_W-1:0]   m_rx_data,
+    input logic [       `ICK_FAB_LANES-1:0]   release_valid,
+    input logic [       `ICK_FAB_LANES-1:0]   drop_valid,
+    input logic [       `ICK_FAB_LANES-1:0]   store,
+    input logic [       `ICK_FAB_LANES-1:0]   take,
+    input logic [   NUM_NODES*COUNT_W-1:0]    expected_reg,
+    input logic [    NUM_NODES*WINDOW-1:0]    occ_reg,
+    input logic [     NUM_NODES*OCC_W-1:0]    stored_reg,
+    input logic [       `ICK_FAB_LANES-1:0]   pick_reg_valid,
+    input logic [`ICK_FAB_LANES*NODE_W-1:0]   pick_reg_src,
+    input logic [`ICK_FAB_LANES*COUNT_W-1:0]  pick_reg_seq,
+    input logic                               pick1,
+    input logic                               pick2,
+    input logic                               pair1,
+    input logic [              NODE_W-1:0]    src1,
+    input logic [              NODE_W-1:0]    src2,
+    input logic                               skip_go,
+    input logic [              NODE_W-1:0]    skip_cand
+);
+
+  localparam int L = `ICK_FAB_LANES;
+  localparam int SEQ_W = COUNT_W;
+
+  // ===========================================================================
+  // Receive lanes
+  // ===========================================================================
+  genvar lane;
+  generate
+    for (lane = 0; lane < L; lane = lane + 1) begin : g_lane
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (m_rx_valid[lane] && !m_rx_ready[lane]) |=> m_rx_valid[lane]
+          && $stable(m_rx_src[lane*NODE_W+:NODE_W]) && $stable(m_rx_eop[lane])
+          && $stable(m_rx_data[lane*DATA_W+:DATA_W]))
+      else $error("receive lane %0d dropped or changed a cell before its handshake", lane);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (m_rx_valid[lane] && m_rx_ready[lane]) |=> release_valid[lane])
+      else $error("receive lane %0d handshake without a release event", lane);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          release_valid[lane] |-> $past(m_rx_valid[lane] && m_rx_ready[lane]))
+      else $error("release event on lane %0d without a handshake", lane);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          take[lane] |=> (drop_valid[lane] != $past(store[lane])))
+      else $error("arrival on lane %0d neither stored nor dropped exactly once", lane);
+    end
+  endgenerate
+
+  // The consumer takes lane 1 only together with lane 0 or after it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_rx_valid[0] && m_rx_ready[1]) |-> m_rx_ready[0])
+  else $error("consumer took lane 1 ahead of lane 0");
+
+  // ===========================================================================
+  // Arrivals
+  // ===========================================================================
+  assert property (@(posedge clk) !rst_n |=> !arrival_ready)
+  else $error("arrival_ready high after a reset cycle");
+
+  // ===========================================================================
+  // Window
+  // ===========================================================================
+  // Every source holds exactly as many cells as its map has bits set, which
+  // is at most WINDOW, and a release always takes the cell at expected.
+  generate
+    genvar source;
+    for (source = 0; source < NUM_NODES; source = source + 1) begin : g_source
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stored_reg[source*OCC_W+:OCC_W] == $countones(occ_reg[source*WINDOW+:WINDOW]))
+      else $error("source %0d: stored count differs from its map", source);
+    end
+  endgenerate
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick1 |-> occ_reg[{src1, expected_reg[src1*SEQ_W+:WINDOW_W]}])
+  else $error("release of a head that is not stored");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick1 && pair1) |-> occ_reg[{src1, expected_reg[src1*SEQ_W+:WINDOW_W] + 1'b1}])
+  else $error("release of a second cell that is not stored");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick2 |-> occ_reg[{src2, expected_reg[src2*SEQ_W+:WINDOW_W]}] && (src2 != src1))
+  else $error("second release not stored or of the first source");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_go |-> !occ_reg[{skip_cand, expected_reg[skip_cand*SEQ_W+:WINDOW_W]}])
+  else $error("skip of a stored head");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_go |-> !(pick1 && (src1 == skip_cand)) && !(pick2 && (src2 == skip_cand)))
+  else $error("release and skip of one source in one cycle");
+
+  // ===========================================================================
+  // Slot RAM reads
+  // ===========================================================================
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick_reg_valid == 2'b11) |->
+      (pick_reg_seq[0+:`ICK_FAB_BANK_W] != pick_reg_seq[SEQ_W+:`ICK_FAB_BANK_W]))
+  else $error("two reads of one bank in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick_reg_valid == 2'b11 && pick_reg_src[0+:NODE_W] == pick_reg_src[NODE_W+:NODE_W]) |->
+      (pick_reg_seq[SEQ_W+:SEQ_W] == pick_reg_seq[0+:SEQ_W] + 1'b1))
+  else $error("two releases of one source not consecutive");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick_reg_valid[1] |-> pick_reg_valid[0])
+  else $error("second release without a first");
+
+endmodule
+
+// =============================================================================
+// Stash of one bank
+// =============================================================================
+module ick_fab_reorder_bank_checker #(
+    parameter int STASH_DEPTH = 4,
+    parameter int COUNT_W     = 3
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [COUNT_W-1:0] count_reg,
+    input logic [        1:0] push
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= STASH_DEPTH)
+  else $error("stash overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(count_reg) - int'(count_reg != 0) + $countones(push) <= STASH_DEPTH)
+  else $error("push into a full stash");
+
+endmodule
+
+bind ick_fab_reorder ick_fab_reorder_checker #(
+    .NUM_NODES(NUM_NODES),
+    .NUM_LINKS(NUM_LINKS),
+    .WINDOW   (WINDOW),
+    .DATA_W   (DATA_W)
+) u_reorder_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .arrival_valid (arrival_valid),
+    .arrival_ready (arrival_ready),
+    .m_rx_valid    (m_rx_valid),
+    .m_rx_ready    (m_rx_ready),
+    .m_rx_src      (m_rx_src),
+    .m_rx_eop      (m_rx_eop),
+    .m_rx_data     (m_rx_data),
+    .release_valid (release_valid),
+    .drop_valid    (drop_valid),
+    .store         (store),
+    .take          (take),
+    .expected_reg  (expected_reg),
+    .occ_reg       (occ_reg),
+    .stored_reg    (stored_reg),
+    .pick_reg_valid(pick_reg_valid),
+    .pick_reg_src  (pick_reg_src),
+    .pick_reg_seq  (pick_reg_seq),
+    .pick1         (pick1),
+    .pick2         (pick2),
+    .pair1         (pair1),
+    .src1          (src1),
+    .src2          (src2),
+    .skip_go       (skip_go),
+    .skip_cand     (skip_cand)
+);
+
+bind ick_fab_reorder_bank ick_fab_reorder_bank_checker #(
+    .STASH_DEPTH(STASH_DEPTH),
+    .COUNT_W    (COUNT_W)
+) u_bank_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .count_reg(count_reg),
+    .push     (push)
+);
