@@ -45,8 +45,6 @@ module ick_fab_reorder #(
   localparam SEQ_W = COUNT_W;
   localparam ROW_W = NODE_W + WINDOW_W - BANK_W;
   localparam ENTRY_W = DATA_W + 1;
-  localparam [31:0] STEP = 4 % WINDOW;
-  localparam [WINDOW_W-1:0] GROUP_STEP = STEP[WINDOW_W-1:0];
   localparam [31:0] WINDOW_FULL = WINDOW;
   localparam [SEQ_W-1:0] WINDOW_SEQ = WINDOW_FULL[SEQ_W-1:0];
   localparam STASH_DEPTH = 4;
@@ -60,7 +58,7 @@ module ick_fab_reorder #(
   // Helpers
   // ===========================================================================
   // a is newer than b when a - b is 1 to 2^15
-  function newer;
+  function automatic newer;
     input [SEQ_W-1:0] a;
     input [SEQ_W-1:0] b;
     reg [SEQ_W-1:0] delta;
@@ -71,7 +69,7 @@ module ick_fab_reorder #(
   endfunction
 
   // First request at or after the pointer, wrapping round
-  function [NODE_W:0] first_from;
+  function automatic [NODE_W:0] first_from;
     input [NUM_NODES-1:0] request;
     input [NODE_W-1:0] pointer;
     reg [NUM_NODES-1:0] upper;
@@ -90,7 +88,7 @@ module ick_fab_reorder #(
 
   // The bank bits of the slot are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  function [ROW_W-1:0] row_of;
+  function automatic [ROW_W-1:0] row_of;
     input [NODE_W-1:0] source;
     input [WINDOW_W-1:0] slot;
     reg [NODE_W+WINDOW_W-1:0] full;
@@ -185,11 +183,12 @@ module ick_fab_reorder #(
   reg [   SEQ_W-1:0] lane_seq     [0:L-1];
   reg [  NODE_W-1:0] lane_src     [0:L-1];
   integer a_lane;
+  integer n_lane;
 
   always @(*) begin
-    for (a_lane = 0; a_lane < L; a_lane = a_lane + 1) begin
-      lane_src[a_lane] = arrival_src[a_lane*NODE_W+:NODE_W];
-      lane_seq[a_lane] = arrival_seq[a_lane*SEQ_W+:SEQ_W];
+    for (n_lane = 0; n_lane < L; n_lane = n_lane + 1) begin
+      lane_src[n_lane] = arrival_src[n_lane*NODE_W+:NODE_W];
+      lane_seq[n_lane] = arrival_seq[n_lane*SEQ_W+:SEQ_W];
     end
   end
 
@@ -278,21 +277,15 @@ module ick_fab_reorder #(
   // Stage H: head bits
   // ===========================================================================
   reg [NUM_NODES*4-1:0] head_now;
-  reg [            7:0] group_bits;
-  reg [   WINDOW_W-1:0] head_slot;
-  reg [   WINDOW_W-1:0] group_base;
+  reg [   2*WINDOW-1:0] head_window;
   integer h_source;
 
-  // Two aligned groups of four bits, shifted to the head: no search of the map
+  // The map turned to the head, four bits read: no search of the map
   always @(*) begin
     for (h_source = 0; h_source < NUM_NODES; h_source = h_source + 1) begin
-      head_slot = expected_reg[h_source*SEQ_W+:WINDOW_W];
-      group_base = head_slot - {{(WINDOW_W - 2) {1'b0}}, head_slot[1:0]};
-      group_bits[3:0] = occ_reg[h_source*WINDOW+{{(32 - WINDOW_W) {1'b0}}, group_base}+:4];
-      group_base = group_base + GROUP_STEP;
-      group_bits[7:4] = occ_reg[h_source*WINDOW+{{(32 - WINDOW_W) {1'b0}}, group_base}+:4];
-      group_bits = group_bits >> head_slot[1:0];
-      head_now[h_source*4+:4] = group_bits[3:0];
+      head_window = {2{occ_reg[h_source*WINDOW+:WINDOW]}};
+      head_window = head_window >> expected_reg[h_source*SEQ_W+:WINDOW_W];
+      head_now[h_source*4+:4] = head_window[3:0];
     end
   end
 
@@ -312,6 +305,7 @@ module ick_fab_reorder #(
   reg  [  NUM_NODES-1:0] next_ready;
   reg  [  NUM_NODES-1:0] second_ok;
   reg  [            1:0] shift;
+  reg  [            4:0] head_bits;
   wire [OUT_COUNT_W-1:0] out_count;
   wire                   out_room;
   wire [       NODE_W:0] first_pick;
@@ -324,10 +318,12 @@ module ick_fab_reorder #(
   wire [      SEQ_W-1:0] expected1 = expected_reg[src1*SEQ_W+:SEQ_W];
   wire [      SEQ_W-1:0] expected2 = expected_reg[src2*SEQ_W+:SEQ_W];
   integer p_source;
+  integer f_source;
+  integer s_source;
 
   always @(*) begin
-    for (p_source = 0; p_source < NUM_NODES; p_source = p_source + 1) begin
-      flush_hit[p_source] = flush_reg_valid && (flush_reg_src == p_source[NODE_W-1:0]);
+    for (f_source = 0; f_source < NUM_NODES; f_source = f_source + 1) begin
+      flush_hit[f_source] = flush_reg_valid && (flush_reg_src == f_source[NODE_W-1:0]);
     end
   end
 
@@ -340,9 +336,10 @@ module ick_fab_reorder #(
       if (pick_reg_valid[0] && (pick_reg_src[0+:NODE_W] == p_source[NODE_W-1:0])) shift = shift + 2'd1;
       if (pick_reg_valid[1] && (pick_reg_src[NODE_W+:NODE_W] == p_source[NODE_W-1:0])) shift = shift + 2'd1;
       if (skip_valid_reg && (skip_src_reg == p_source[NODE_W-1:0])) shift = shift + 2'd1;
-      head_ready[p_source] = head_reg[p_source*4+{30'd0, shift}] && out_room && !flush_hit[p_source]
+      head_bits = {1'b0, head_reg[p_source*4+:4]};
+      head_ready[p_source] = head_bits[{1'b0, shift}] && out_room && !flush_hit[p_source]
                              && !(flushed_valid_reg && (flushed_src_reg == p_source[NODE_W-1:0]));
-      next_ready[p_source] = head_reg[p_source*4+{30'd0, shift}+1];
+      next_ready[p_source] = head_bits[{1'b0, shift}+3'd1];
     end
   end
 
@@ -353,9 +350,9 @@ module ick_fab_reorder #(
 
   // A second source only from another bank
   always @(*) begin
-    for (p_source = 0; p_source < NUM_NODES; p_source = p_source + 1) begin
-      second_ok[p_source] = head_ready[p_source] && (p_source[NODE_W-1:0] != src1)
-                            && (expected_reg[p_source*SEQ_W+:BANK_W] != expected1[BANK_W-1:0]);
+    for (s_source = 0; s_source < NUM_NODES; s_source = s_source + 1) begin
+      second_ok[s_source] = head_ready[s_source] && (s_source[NODE_W-1:0] != src1)
+                            && (expected_reg[s_source*SEQ_W+:BANK_W] != expected1[BANK_W-1:0]);
     end
   end
 
@@ -393,6 +390,7 @@ module ick_fab_reorder #(
   reg [         WINDOW-1:0] clear_bits;
   reg [         WINDOW-1:0] set_bits;
   integer u_source;
+  integer w_source;
 
   always @(*) begin
     expected_next = expected_reg;
@@ -442,8 +440,8 @@ module ick_fab_reorder #(
     end else begin
       expected_reg <= expected_next;
       stored_reg   <= stored_next;
-      for (u_source = 0; u_source < NUM_NODES; u_source = u_source + 1) begin
-        occ_reg[u_source*WINDOW+:WINDOW] <= occ_next[u_source];
+      for (w_source = 0; w_source < NUM_NODES; w_source = w_source + 1) begin
+        occ_reg[w_source*WINDOW+:WINDOW] <= occ_next[w_source];
       end
     end
   end
@@ -499,6 +497,9 @@ module ick_fab_reorder #(
   wire [     NODE_W:0] skip_pick = first_from(want_skip, skip_ptr_reg);
   reg  [   TIME_W-1:0] waited;
   integer t_source;
+  integer n_source;
+  integer m_source;
+  integer k_cand;
 
   always @(*) begin
     for (t_source = 0; t_source < NUM_NODES; t_source = t_source + 1) begin
@@ -514,12 +515,12 @@ module ick_fab_reorder #(
   end
 
   always @(*) begin
-    for (t_source = 0; t_source < NUM_NODES; t_source = t_source + 1) begin
-      known_next[t_source*SEQ_W+:SEQ_W] = flush_hit[t_source] ? expected_reg[t_source*SEQ_W+:SEQ_W]
-                                                             : known_reg[t_source*SEQ_W+:SEQ_W];
-      for (cand = 0; cand < 3; cand = cand + 1) begin
-        if (cand_win[cand] && (cand_src[cand] == t_source[NODE_W-1:0])) begin
-          known_next[t_source*SEQ_W+:SEQ_W] = cand_value[cand];
+    for (n_source = 0; n_source < NUM_NODES; n_source = n_source + 1) begin
+      known_next[n_source*SEQ_W+:SEQ_W] = flush_hit[n_source] ? expected_reg[n_source*SEQ_W+:SEQ_W]
+                                                             : known_reg[n_source*SEQ_W+:SEQ_W];
+      for (k_cand = 0; k_cand < 3; k_cand = k_cand + 1) begin
+        if (cand_win[k_cand] && (cand_src[k_cand] == n_source[NODE_W-1:0])) begin
+          known_next[n_source*SEQ_W+:SEQ_W] = cand_value[k_cand];
         end
       end
     end
@@ -541,17 +542,17 @@ module ick_fab_reorder #(
       known_reg <= known_next;
 
       // Arm again once expected has reached the mark
-      for (t_source = 0; t_source < NUM_NODES; t_source = t_source + 1) begin
-        if (flush_hit[t_source]) begin
-          armed_reg[t_source]   <= 1'b0;
-          expired_reg[t_source] <= 1'b0;
-        end else if (!armed_reg[t_source] || !mark_ahead[t_source]) begin
-          armed_reg[t_source]                     <= known_ahead[t_source];
-          arm_time_reg[t_source*TIME_W+:TIME_W]   <= now_reg;
-          mark_reg[t_source*SEQ_W+:SEQ_W]         <= known_reg[t_source*SEQ_W+:SEQ_W];
-          expired_reg[t_source]                   <= 1'b0;
-        end else if (timed_out[t_source]) begin
-          expired_reg[t_source] <= 1'b1;
+      for (m_source = 0; m_source < NUM_NODES; m_source = m_source + 1) begin
+        if (flush_hit[m_source]) begin
+          armed_reg[m_source]   <= 1'b0;
+          expired_reg[m_source] <= 1'b0;
+        end else if (!armed_reg[m_source] || !mark_ahead[m_source]) begin
+          armed_reg[m_source]                     <= known_ahead[m_source];
+          arm_time_reg[m_source*TIME_W+:TIME_W]   <= now_reg;
+          mark_reg[m_source*SEQ_W+:SEQ_W]         <= known_reg[m_source*SEQ_W+:SEQ_W];
+          expired_reg[m_source]                   <= 1'b0;
+        end else if (timed_out[m_source]) begin
+          expired_reg[m_source] <= 1'b1;
         end
       end
 
@@ -589,6 +590,7 @@ module ick_fab_reorder #(
   reg                      ready_next;
 
   integer r_lane;
+  integer q_lane;
 
   always @(*) begin
     bank_rd_en  = {BANKS{1'b0}};
@@ -671,8 +673,8 @@ module ick_fab_reorder #(
 
   always @(posedge clk) begin
     read_reg_src <= pick_reg_src;
-    for (r_lane = 0; r_lane < L; r_lane = r_lane + 1) begin
-      read_reg_bank[r_lane*BANK_W+:BANK_W] <= pick_reg_seq[r_lane*SEQ_W+:BANK_W];
+    for (q_lane = 0; q_lane < L; q_lane = q_lane + 1) begin
+      read_reg_bank[q_lane*BANK_W+:BANK_W] <= pick_reg_seq[q_lane*SEQ_W+:BANK_W];
     end
   end
 

@@ -36,20 +36,22 @@ module ick_fab_reorder_bank #(
 
   assign count_next = kept + {{(COUNT_W - 1) {1'b0}}, push[0]} + {{(COUNT_W - 1) {1'b0}}, push[1]};
 
-  integer index;
+  integer entry;
+  integer place;
+  integer probe;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {STASH_DEPTH{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
     end else begin
-      for (index = 0; index < STASH_DEPTH; index = index + 1) begin
-        if (push[0] && (kept == index[COUNT_W-1:0])) begin
-          valid_reg[index] <= 1'b1;
-        end else if (push[1] && (second == index[COUNT_W-1:0])) begin
-          valid_reg[index] <= 1'b1;
+      for (entry = 0; entry < STASH_DEPTH; entry = entry + 1) begin
+        if (push[0] && (kept == entry[COUNT_W-1:0])) begin
+          valid_reg[entry] <= 1'b1;
+        end else if (push[1] && (second == entry[COUNT_W-1:0])) begin
+          valid_reg[entry] <= 1'b1;
         end else if (pop) begin
-          valid_reg[index] <= (index + 1 < STASH_DEPTH) ? valid_reg[(index+1)%STASH_DEPTH] : 1'b0;
+          valid_reg[entry] <= (entry + 1 < STASH_DEPTH) ? valid_reg[(entry+1)%STASH_DEPTH] : 1'b0;
         end
       end
       count_reg <= count_next;
@@ -57,16 +59,16 @@ module ick_fab_reorder_bank #(
   end
 
   always @(posedge clk) begin
-    for (index = 0; index < STASH_DEPTH; index = index + 1) begin
-      if (push[0] && (kept == index[COUNT_W-1:0])) begin
-        row_reg[index*ROW_W+:ROW_W]       <= push_row[0+:ROW_W];
-        entry_reg[index*ENTRY_W+:ENTRY_W] <= push_entry[0+:ENTRY_W];
-      end else if (push[1] && (second == index[COUNT_W-1:0])) begin
-        row_reg[index*ROW_W+:ROW_W]       <= push_row[ROW_W+:ROW_W];
-        entry_reg[index*ENTRY_W+:ENTRY_W] <= push_entry[ENTRY_W+:ENTRY_W];
-      end else if (pop && (index + 1 < STASH_DEPTH)) begin
-        row_reg[index*ROW_W+:ROW_W]       <= row_reg[((index+1)%STASH_DEPTH)*ROW_W+:ROW_W];
-        entry_reg[index*ENTRY_W+:ENTRY_W] <= entry_reg[((index+1)%STASH_DEPTH)*ENTRY_W+:ENTRY_W];
+    for (place = 0; place < STASH_DEPTH; place = place + 1) begin
+      if (push[0] && (kept == place[COUNT_W-1:0])) begin
+        row_reg[place*ROW_W+:ROW_W]       <= push_row[0+:ROW_W];
+        entry_reg[place*ENTRY_W+:ENTRY_W] <= push_entry[0+:ENTRY_W];
+      end else if (push[1] && (second == place[COUNT_W-1:0])) begin
+        row_reg[place*ROW_W+:ROW_W]       <= push_row[ROW_W+:ROW_W];
+        entry_reg[place*ENTRY_W+:ENTRY_W] <= push_entry[ENTRY_W+:ENTRY_W];
+      end else if (pop && (place + 1 < STASH_DEPTH)) begin
+        row_reg[place*ROW_W+:ROW_W]       <= row_reg[((place+1)%STASH_DEPTH)*ROW_W+:ROW_W];
+        entry_reg[place*ENTRY_W+:ENTRY_W] <= entry_reg[((place+1)%STASH_DEPTH)*ENTRY_W+:ENTRY_W];
       end
     end
   end
@@ -80,10 +82,10 @@ module ick_fab_reorder_bank #(
     if (rd_en) begin
       fwd_hit   <= 1'b0;
       fwd_entry <= entry_reg[0+:ENTRY_W];
-      for (index = 0; index < STASH_DEPTH; index = index + 1) begin
-        if (valid_reg[index] && (row_reg[index*ROW_W+:ROW_W] == rd_row)) begin
+      for (probe = 0; probe < STASH_DEPTH; probe = probe + 1) begin
+        if (valid_reg[probe] && (row_reg[probe*ROW_W+:ROW_W] == rd_row)) begin
           fwd_hit   <= 1'b1;
-          fwd_entry <= entry_reg[index*ENTRY_W+:ENTRY_W];
+          fwd_entry <= entry_reg[probe*ENTRY_W+:ENTRY_W];
         end
       end
     end
