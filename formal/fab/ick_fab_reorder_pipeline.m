@@ -1,0 +1,874 @@
+-- =============================================================================
+-- ick_fab_reorder_pipeline.m : reorder unit pipeline model
+-- =============================================================================
+
+-- =============================================================================
+-- Sizes
+-- =============================================================================
+const
+  NSRC   : 2;
+  WIN    : 4;
+  MODN   : 16;
+  HALF   : 8;
+  NBANK  : 4;
+  SDEPTH : 2;
+  OQ     : 2;
+  FLUSHES : 1;
+
+type
+  src_t   : 0..NSRC-1;
+  seq_t   : 0..MODN-1;
+  slot_t  : 0..WIN-1;
+  bank_t  : 0..NBANK-1;
+  lane_t  : 0..1;
+  head_t  : 0..3;
+  sidx_t  : 0..SDEPTH-1;
+  qidx_t  : 0..OQ-1;
+
+  -- A cell carries its own number as payload, so a wrong slot, a stale RAM
+  -- word or a missing forward shows up as a payload mismatch on the lanes.
+  cell_t : record
+    v : boolean;
+    s : src_t;
+    n : seq_t;
+  end;
+
+  read_t : record
+    v     : boolean;
+    s     : src_t;
+    n     : seq_t;
+    fwd   : boolean;
+    fdata : seq_t;
+  end;
+
+  entry_t : record
+    s : src_t;
+    d : seq_t;
+  end;
+
+  stash_t : record
+    cnt : 0..SDEPTH;
+    e   : array[sidx_t] of entry_t;
+  end;
+
+  pair_t : record
+    c  : array[lane_t] of cell_t;
+    tk : array[lane_t] of boolean;
+  end;
+
+  event_t : record
+    v : boolean;
+    s : src_t;
+  end;
+
+  sent_t : record
+    v : boolean;
+    s : src_t;
+    n : seq_t;
+  end;
+
+-- =============================================================================
+-- State
+-- =============================================================================
+var
+  -- Sender, credit scheduler and consumer
+  snd     : array[src_t] of seq_t;
+  freed   : array[src_t] of seq_t;
+  up      : array[src_t] of boolean;
+  dnext   : array[src_t] of seq_t;
+  skipped : array[src_t] of array[seq_t] of boolean;
+
+  -- Window state
+  expected : array[src_t] of seq_t;
+  occ      : array[src_t] of array[slot_t] of boolean;
+  stored   : array[src_t] of 0..WIN;
+  known    : array[src_t] of seq_t;
+  armed    : array[src_t] of boolean;
+  mark     : array[src_t] of seq_t;
+  expired  : array[src_t] of boolean;
+
+  -- Pipeline registers
+  head     : array[src_t] of array[head_t] of boolean;
+  pick     : array[lane_t] of cell_t;
+  rd       : array[lane_t] of read_t;
+  rdata    : array[bank_t] of seq_t;
+  ram      : array[bank_t] of array[src_t] of seq_t;
+  stash    : array[bank_t] of stash_t;
+  oq       : array[qidx_t] of pair_t;
+  oqn      : 0..OQ;
+  ardy     : boolean;
+  pptr     : src_t;
+  kptr     : src_t;
+  kcand    : event_t;
+  kev      : event_t;
+  fev      : event_t;
+  flushes  : 0..FLUSHES;
+  flushr   : event_t;
+  sentr    : sent_t;
+
+-- =============================================================================
+-- Modular arithmetic
+-- =============================================================================
+function diff(a : seq_t; b : seq_t) : seq_t;
+begin
+  return (a + MODN - b) % MODN;
+end;
+
+function newer(a : seq_t; b : seq_t) : boolean;
+begin
+  return diff(a, b) >= 1 & diff(a, b) <= HALF;
+end;
+
+function inc(a : seq_t; k : 0..2) : seq_t;
+begin
+  return (a + k) % MODN;
+end;
+
+-- Arrival choice: 0 is none, otherwise a source and a number from expected
+-- to expected + WIN - 1 that has been sent and whose slot is free, so the
+-- fabric may lose and reorder cells. Repeats and stale cells are left out:
+-- stage A drops them and they change no state.
+function opt_ok(o : 0..2*WIN) : boolean;
+var s : src_t;
+var j : 0..WIN-1;
+begin
+  if o = 0 then return true; endif;
+  s := (o - 1) / WIN;
+  j := (o - 1) % WIN;
+  return diff(snd[s], expected[s]) > j & !occ[s][(expected[s] + j) % WIN];
+end;
+
+function opt_src(o : 0..2*WIN) : src_t;
+begin
+  return (o - 1) / WIN;
+end;
+
+function opt_seq(o : 0..2*WIN) : seq_t;
+begin
+  return (expected[(o - 1) / WIN] + ((o - 1) % WIN)) % MODN;
+end;
+
+-- Consumer side: move past numbers that were skipped
+procedure pass_skips(s : src_t);
+begin
+  for i : seq_t do
+    if skipped[s][dnext[s]] then
+      skipped[s][dnext[s]] := false;
+      dnext[s] := inc(dnext[s], 1);
+    endif;
+  endfor;
+end;
+
+-- The unit only ever compares numbers of one source with each other, by
+-- difference, by slot and by bank. Moving every number of a source by a
+-- multiple of WIN is therefore a symmetry, and the state is kept with freed
+-- in the first block to cut the state space.
+function down(a : seq_t; k : seq_t) : seq_t;
+begin
+  return (a + MODN - k) % MODN;
+end;
+
+procedure normalize(s : src_t);
+var k : seq_t;
+var rot : array[seq_t] of boolean;
+begin
+  k := freed[s] - (freed[s] % WIN);
+  if k != 0 then
+    for i : seq_t do
+      rot[i] := skipped[s][(i + k) % MODN];
+    endfor;
+    skipped[s] := rot;
+    snd[s] := down(snd[s], k);
+    freed[s] := down(freed[s], k);
+    dnext[s] := down(dnext[s], k);
+    expected[s] := down(expected[s], k);
+    known[s] := down(known[s], k);
+    if !isundefined(mark[s]) then mark[s] := down(mark[s], k); endif;
+    if sentr.v then
+      if sentr.s = s then sentr.n := down(sentr.n, k); endif;
+    endif;
+    for l : lane_t do
+      if pick[l].v then
+        if pick[l].s = s then pick[l].n := down(pick[l].n, k); endif;
+      endif;
+      if rd[l].v then
+        if rd[l].s = s then
+          if !isundefined(rdata[rd[l].n % NBANK]) then
+            rdata[rd[l].n % NBANK] := down(rdata[rd[l].n % NBANK], k);
+          endif;
+          rd[l].n := down(rd[l].n, k);
+          if rd[l].fwd then rd[l].fdata := down(rd[l].fdata, k); endif;
+        endif;
+      endif;
+    endfor;
+    for b : bank_t do
+      if !isundefined(ram[b][s]) then ram[b][s] := down(ram[b][s], k); endif;
+      for e : sidx_t do
+        if e < stash[b].cnt then
+          if stash[b].e[e].s = s then
+            stash[b].e[e].d := down(stash[b].e[e].d, k);
+          endif;
+        endif;
+      endfor;
+    endfor;
+    for q : qidx_t do
+      for l : lane_t do
+        if oq[q].c[l].v then
+          if oq[q].c[l].s = s then oq[q].c[l].n := down(oq[q].c[l].n, k); endif;
+        endif;
+      endfor;
+    endfor;
+  endif;
+end;
+
+-- =============================================================================
+-- Start state
+-- =============================================================================
+startstate "reset"
+begin
+  for s : src_t do
+    snd[s] := 0;
+    freed[s] := 0;
+    up[s] := true;
+    dnext[s] := 0;
+    expected[s] := 0;
+    stored[s] := 0;
+    known[s] := 0;
+    armed[s] := false;
+    undefine mark[s];
+    expired[s] := false;
+    for i : seq_t do
+      skipped[s][i] := false;
+    endfor;
+    for i : slot_t do
+      occ[s][i] := false;
+    endfor;
+    for i : head_t do
+      head[s][i] := false;
+    endfor;
+  endfor;
+  for l : lane_t do
+    pick[l].v := false;
+    undefine pick[l].s;
+    undefine pick[l].n;
+    rd[l].v := false;
+    undefine rd[l].s;
+    undefine rd[l].n;
+    rd[l].fwd := false;
+    undefine rd[l].fdata;
+  endfor;
+  for b : bank_t do
+    undefine rdata[b];
+    undefine ram[b];
+    stash[b].cnt := 0;
+    undefine stash[b].e;
+  endfor;
+  for q : qidx_t do
+    for l : lane_t do
+      oq[q].c[l].v := false;
+      undefine oq[q].c[l].s;
+      undefine oq[q].c[l].n;
+      oq[q].tk[l] := false;
+    endfor;
+  endfor;
+  oqn := 0;
+  flushes := FLUSHES;
+  ardy := false;
+  pptr := 0;
+  kptr := 0;
+  kcand.v := false;
+  undefine kcand.s;
+  kev.v := false;
+  undefine kev.s;
+  fev.v := false;
+  undefine fev.s;
+  flushr.v := false;
+  undefine flushr.s;
+  sentr.v := false;
+  undefine sentr.s;
+  undefine sentr.n;
+end;
+
+-- =============================================================================
+-- Environment
+-- =============================================================================
+-- The sender numbers a cell within its credits. The credit scheduler grants
+-- up to freed + WIN at once, the most the window can be asked to take.
+ruleset s : src_t do
+  rule "send"
+    up[s] & diff(snd[s], freed[s]) < WIN
+  ==>
+  begin
+    snd[s] := inc(snd[s], 1);
+  end;
+endruleset;
+
+-- A STATUS with INIT: the window is flushed and the sender starts again from
+-- expected. Cells of the old flow have left the fabric by then, and no sent
+-- count of the old flow is given in the flush cycle or later.
+ruleset s : src_t do
+  rule "restart"
+    flushes > 0 & !flushr.v & !(sentr.v & sentr.s = s)
+  ==>
+  begin
+    flushes := flushes - 1;
+    flushr.v := true;
+    flushr.s := s;
+    up[s] := true;
+    snd[s] := expected[s];
+  end;
+endruleset;
+
+-- Peer disabled: the flow goes down and the window is flushed.
+ruleset s : src_t do
+  rule "flow down"
+    flushes > 0 & !flushr.v & up[s]
+  ==>
+  begin
+    flushes := flushes - 1;
+    flushr.v := true;
+    flushr.s := s;
+    up[s] := false;
+  end;
+endruleset;
+
+-- A reported sent count
+ruleset s : src_t do
+  rule "sent count"
+    !sentr.v & newer(snd[s], known[s])
+  ==>
+  begin
+    sentr.v := true;
+    sentr.s := s;
+    sentr.n := snd[s];
+  end;
+endruleset;
+
+-- The loss timer of an armed source reaches cfg_loss_timeout at any time,
+-- which covers every timeout value.
+ruleset s : src_t do
+  rule "timer expires"
+    armed[s] & !expired[s] & newer(mark[s], expected[s])
+  ==>
+  begin
+    expired[s] := true;
+  end;
+endruleset;
+
+-- =============================================================================
+-- One clock cycle of the unit
+-- =============================================================================
+-- Lane 1 alone is classified as lane 0 alone, so it is left out.
+ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
+  rule "cycle"
+    opt_ok(a0) & opt_ok(a1) & (ardy | (a0 = 0 & a1 = 0)) & (a1 = 0 | a0 != 0)
+  ==>
+  var av       : array[lane_t] of boolean;
+  var asrc     : array[lane_t] of src_t;
+  var aseq     : array[lane_t] of seq_t;
+  var astore   : array[lane_t] of boolean;
+  var d        : seq_t;
+  var held     : boolean;
+  var fl       : boolean;
+  var fs       : src_t;
+  var kgo      : boolean;
+  var ks       : src_t;
+  var shift    : 0..3;
+  var eff0     : array[src_t] of boolean;
+  var eff1     : array[src_t] of boolean;
+  var room     : boolean;
+  var p1       : boolean;
+  var s1       : src_t;
+  var k1       : 0..2;
+  var p2       : boolean;
+  var s2       : src_t;
+  var cand     : src_t;
+  var npick    : array[lane_t] of cell_t;
+  var nrd      : array[lane_t] of read_t;
+  var b        : bank_t;
+  var breads   : array[bank_t] of 0..2;
+  var hit      : boolean;
+  var hdata    : seq_t;
+  var ddata    : seq_t;
+  var lvalid   : array[lane_t] of boolean;
+  var take     : array[lane_t] of boolean;
+  var pop      : boolean;
+  var nhead    : array[src_t] of array[head_t] of boolean;
+  var want     : array[src_t] of boolean;
+  var ncand    : event_t;
+  var nexp     : array[src_t] of seq_t;
+  var base     : seq_t;
+  var rearm    : boolean;
+  var pushed   : boolean;
+  var ncnt     : 0..SDEPTH+2;
+  begin
+    -- Arrival bus, taken only while arrival_ready is high
+    for l : lane_t do
+      av[l] := false;
+      astore[l] := false;
+    endfor;
+    if a0 != 0 & ardy then
+      av[0] := true;
+      asrc[0] := opt_src(a0);
+      aseq[0] := opt_seq(a0);
+    endif;
+    if a1 != 0 & ardy then
+      av[1] := true;
+      asrc[1] := opt_src(a1);
+      aseq[1] := opt_seq(a1);
+    endif;
+
+    fl := flushr.v;
+    if fl then fs := flushr.s; endif;
+
+    -- -------------------------------------------------------------------------
+    -- Stage A: classification against the state at the start of the cycle
+    -- -------------------------------------------------------------------------
+    for l : lane_t do
+      if av[l] then
+        d := diff(aseq[l], expected[asrc[l]]);
+        held := occ[asrc[l]][aseq[l] % WIN] & !(fl & fs = asrc[l]);
+        if l = 1 & astore[0] & asrc[0] = asrc[1] & (aseq[0] % WIN) = (aseq[1] % WIN) then
+          held := true;
+        endif;
+        if !up[asrc[l]] then
+          -- FLOW_DOWN
+        elsif d < WIN & !held then
+          astore[l] := true;
+        elsif d < WIN then
+          -- DUPLICATE
+        elsif d >= HALF then
+          -- STALE
+        else
+          error "OUT_OF_WINDOW arrival while credits are obeyed";
+        endif;
+      endif;
+    endfor;
+
+    -- -------------------------------------------------------------------------
+    -- Stage K: skip of the candidate chosen in the cycle before
+    -- -------------------------------------------------------------------------
+    kgo := false;
+    if kcand.v then
+      ks := kcand.s;
+      if armed[ks] & expired[ks] & !(fl & fs = ks) then
+        kgo := newer(mark[ks], expected[ks]) & !occ[ks][expected[ks] % WIN];
+      endif;
+      for l : lane_t do
+        if av[l] & asrc[l] = ks & aseq[l] = expected[ks] then
+          kgo := false;
+        endif;
+      endfor;
+    endif;
+
+    -- -------------------------------------------------------------------------
+    -- Stage P: correct the head bits, then choose up to two cells
+    -- -------------------------------------------------------------------------
+    for s : src_t do
+      shift := 0;
+      for l : lane_t do
+        if pick[l].v & pick[l].s = s then shift := shift + 1; endif;
+      endfor;
+      if kev.v & kev.s = s then shift := shift + 1; endif;
+      assert shift <= 2 "head bits shifted by more than two";
+      eff0[s] := head[s][shift];
+      eff1[s] := head[s][shift + 1];
+      if fev.v & fev.s = s then
+        eff0[s] := false;
+        eff1[s] := false;
+      endif;
+      assert !eff0[s] | occ[s][expected[s] % WIN] "corrected head bit shows a free slot";
+      assert !eff1[s] | occ[s][(expected[s] + 1) % WIN] "corrected next bit shows a free slot";
+    endfor;
+
+    room := (oqn + (pick[0].v ? 1 : 0) + (rd[0].v ? 1 : 0)) < OQ;
+    p1 := false;
+    p2 := false;
+    k1 := 0;
+    if room then
+      for i : src_t do
+        cand := (pptr + i) % NSRC;
+        if !p1 & eff0[cand] & !(fl & fs = cand) then
+          p1 := true;
+          s1 := cand;
+          k1 := eff1[cand] ? 2 : 1;
+        endif;
+      endfor;
+      if p1 & k1 = 1 then
+        for i : src_t do
+          cand := (s1 + 1 + i) % NSRC;
+          if !p2 & cand != s1 & eff0[cand] & !(fl & fs = cand)
+             & (expected[cand] % NBANK) != (expected[s1] % NBANK) then
+            p2 := true;
+            s2 := cand;
+          endif;
+        endfor;
+      endif;
+    endif;
+
+    for l : lane_t do
+      npick[l].v := false;
+      undefine npick[l].s;
+      undefine npick[l].n;
+    endfor;
+    if p1 then
+      npick[0].v := true;
+      npick[0].s := s1;
+      npick[0].n := expected[s1];
+      if k1 = 2 then
+        npick[1].v := true;
+        npick[1].s := s1;
+        npick[1].n := inc(expected[s1], 1);
+      endif;
+    endif;
+    if p2 then
+      npick[1].v := true;
+      npick[1].s := s2;
+      npick[1].n := expected[s2];
+    endif;
+
+    -- -------------------------------------------------------------------------
+    -- Stage R: read the banks and look up the stash
+    -- -------------------------------------------------------------------------
+    for b2 : bank_t do
+      breads[b2] := 0;
+    endfor;
+    for l : lane_t do
+      nrd[l].v := false;
+      undefine nrd[l].s;
+      undefine nrd[l].n;
+      nrd[l].fwd := false;
+      undefine nrd[l].fdata;
+      if pick[l].v then
+        b := pick[l].n % NBANK;
+        breads[b] := breads[b] + 1;
+        hit := false;
+        for e : sidx_t do
+          if e < stash[b].cnt then
+            if stash[b].e[e].s = pick[l].s then
+              hit := true;
+              hdata := stash[b].e[e].d;
+            endif;
+          endif;
+        endfor;
+        nrd[l].v := true;
+        nrd[l].s := pick[l].s;
+        nrd[l].n := pick[l].n;
+        nrd[l].fwd := hit;
+        if hit then nrd[l].fdata := hdata; endif;
+      endif;
+    endfor;
+    for b2 : bank_t do
+      assert breads[b2] <= 1 "two reads of one bank";
+    endfor;
+
+    -- -------------------------------------------------------------------------
+    -- Stage O: receive lanes, from the oldest pair of the output queue
+    -- -------------------------------------------------------------------------
+    for l : lane_t do
+      lvalid[l] := oqn > 0 & oq[0].c[l].v & !oq[0].tk[l];
+    endfor;
+    take[0] := lvalid[0] & ready >= 1;
+    take[1] := lvalid[1] & ready = 2;
+    for l : lane_t do
+      if take[l] then
+        pass_skips(oq[0].c[l].s);
+        assert oq[0].c[l].n = dnext[oq[0].c[l].s] "cell out of order, repeated or lost without a skip";
+        assert !isundefined(oq[0].c[l].n) "payload undefined";
+        dnext[oq[0].c[l].s] := inc(dnext[oq[0].c[l].s], 1);
+        pass_skips(oq[0].c[l].s);
+        freed[oq[0].c[l].s] := inc(freed[oq[0].c[l].s], 1);
+      endif;
+    endfor;
+    pop := oqn > 0 & (!lvalid[0] | take[0]) & (!lvalid[1] | take[1]);
+    if oqn > 0 & !pop then
+      for l : lane_t do
+        if take[l] then oq[0].tk[l] := true; endif;
+      endfor;
+    endif;
+    if pop then
+      for q : qidx_t do
+        if q + 1 < OQ then
+          oq[q] := oq[q + 1];
+        endif;
+      endfor;
+      for l : lane_t do
+        oq[OQ - 1].c[l].v := false;
+        undefine oq[OQ - 1].c[l].s;
+        undefine oq[OQ - 1].c[l].n;
+        oq[OQ - 1].tk[l] := false;
+      endfor;
+      oqn := oqn - 1;
+    endif;
+
+    -- -------------------------------------------------------------------------
+    -- Stage D: RAM data or forward into the output queue
+    -- -------------------------------------------------------------------------
+    if rd[0].v | rd[1].v then
+      assert rd[0].v "second cell without a first";
+      assert oqn < OQ "output queue overflow";
+      for l : lane_t do
+        oq[oqn].tk[l] := false;
+        if rd[l].v then
+          if rd[l].fwd then
+            ddata := rd[l].fdata;
+          else
+            assert !isundefined(rdata[rd[l].n % NBANK]) "undefined RAM data delivered";
+            ddata := rdata[rd[l].n % NBANK];
+          endif;
+          assert ddata = rd[l].n "payload of another cell delivered";
+          oq[oqn].c[l].v := true;
+          oq[oqn].c[l].s := rd[l].s;
+          oq[oqn].c[l].n := ddata;
+        else
+          oq[oqn].c[l].v := false;
+          undefine oq[oqn].c[l].s;
+          undefine oq[oqn].c[l].n;
+        endif;
+      endfor;
+      oqn := oqn + 1;
+    endif;
+
+    -- RAM read data registers: a read of the address written in this cycle
+    -- returns undefined data.
+    for b2 : bank_t do
+      undefine rdata[b2];
+    endfor;
+    for l : lane_t do
+      if pick[l].v then
+        b := pick[l].n % NBANK;
+        if stash[b].cnt > 0 & stash[b].e[0].s = pick[l].s then
+          undefine rdata[b];
+        else
+          rdata[b] := ram[b][pick[l].s];
+        endif;
+      endif;
+    endfor;
+
+    -- -------------------------------------------------------------------------
+    -- Stage H: head bits of the state at the start of the cycle
+    -- -------------------------------------------------------------------------
+    for s : src_t do
+      for i : head_t do
+        nhead[s][i] := occ[s][(expected[s] + i) % WIN];
+      endfor;
+    endfor;
+
+    -- -------------------------------------------------------------------------
+    -- Stage T: skip wanted, candidate for the next cycle
+    -- -------------------------------------------------------------------------
+    ncand.v := false;
+    undefine ncand.s;
+    for s : src_t do
+      want[s] := false;
+      if armed[s] & expired[s] & !(fl & fs = s) then
+        want[s] := newer(mark[s], expected[s]) & !nhead[s][0];
+      endif;
+    endfor;
+    for i : src_t do
+      cand := (kptr + i) % NSRC;
+      if !ncand.v & want[cand] then
+        ncand.v := true;
+        ncand.s := cand;
+      endif;
+    endfor;
+
+    -- -------------------------------------------------------------------------
+    -- Update cycle: expected, occupancy, stored, known, loss state
+    -- -------------------------------------------------------------------------
+    for s : src_t do
+      nexp[s] := expected[s];
+    endfor;
+    if p1 then
+      nexp[s1] := inc(expected[s1], k1);
+      occ[s1][expected[s1] % WIN] := false;
+      if k1 = 2 then
+        occ[s1][(expected[s1] + 1) % WIN] := false;
+      endif;
+      stored[s1] := stored[s1] - k1;
+    endif;
+    if p2 then
+      nexp[s2] := inc(expected[s2], 1);
+      occ[s2][expected[s2] % WIN] := false;
+      stored[s2] := stored[s2] - 1;
+    endif;
+    if kgo then
+      assert !p1 | s1 != ks "release and skip of one source";
+      assert !p2 | s2 != ks "release and skip of one source";
+      nexp[ks] := inc(expected[ks], 1);
+      skipped[ks][expected[ks]] := true;
+      pass_skips(ks);
+      freed[ks] := inc(freed[ks], 1);
+    endif;
+
+    for s : src_t do
+      -- Loss timer, from the state at the start of the cycle
+      if fl & fs = s then
+        armed[s] := false;
+        expired[s] := false;
+        undefine mark[s];
+        base := expected[s];
+      else
+        base := known[s];
+        rearm := true;
+        if armed[s] then
+          rearm := !newer(mark[s], expected[s]);
+        endif;
+        if rearm then
+          if newer(known[s], expected[s]) then
+            armed[s] := true;
+            mark[s] := known[s];
+          else
+            armed[s] := false;
+            undefine mark[s];
+          endif;
+          expired[s] := false;
+        endif;
+      endif;
+
+      -- Flush
+      if fl & fs = s then
+        for i : slot_t do
+          occ[s][i] := false;
+        endfor;
+        stored[s] := 0;
+      endif;
+
+      -- Known-sent boundary: newest of the base, stored arrivals and sent count
+      for l : lane_t do
+        if astore[l] & asrc[l] = s then
+          if newer(inc(aseq[l], 1), base) then
+            base := inc(aseq[l], 1);
+          endif;
+        endif;
+      endfor;
+      if sentr.v & sentr.s = s then
+        if newer(sentr.n, base) then
+          base := sentr.n;
+        endif;
+      endif;
+      known[s] := base;
+    endfor;
+
+    -- Stores
+    for l : lane_t do
+      if astore[l] then
+        occ[asrc[l]][aseq[l] % WIN] := true;
+        stored[asrc[l]] := stored[asrc[l]] + 1;
+      endif;
+    endfor;
+
+    for s : src_t do
+      expected[s] := nexp[s];
+    endfor;
+
+    -- -------------------------------------------------------------------------
+    -- Stage W: write each stash head, then append the stores
+    -- -------------------------------------------------------------------------
+    for b2 : bank_t do
+      if stash[b2].cnt > 0 then
+        ram[b2][stash[b2].e[0].s] := stash[b2].e[0].d;
+        for e : sidx_t do
+          if e + 1 < SDEPTH then
+            stash[b2].e[e] := stash[b2].e[e + 1];
+          endif;
+        endfor;
+        undefine stash[b2].e[SDEPTH - 1];
+        stash[b2].cnt := stash[b2].cnt - 1;
+      endif;
+    endfor;
+    for l : lane_t do
+      if astore[l] then
+        b := aseq[l] % NBANK;
+        assert stash[b].cnt < SDEPTH "stash overflow";
+        stash[b].e[stash[b].cnt].s := asrc[l];
+        stash[b].e[stash[b].cnt].d := aseq[l];
+        stash[b].cnt := stash[b].cnt + 1;
+      endif;
+    endfor;
+
+    -- arrival_ready: every stash holds at most SDEPTH - 2 at the next edge
+    ardy := true;
+    for b2 : bank_t do
+      if stash[b2].cnt > SDEPTH - 2 then
+        ardy := false;
+      endif;
+    endfor;
+
+    -- -------------------------------------------------------------------------
+    -- Registers for the next cycle
+    -- -------------------------------------------------------------------------
+    head := nhead;
+    pick := npick;
+    rd := nrd;
+    kcand := ncand;
+    if ncand.v then kptr := (ncand.s + 1) % NSRC; endif;
+    if p2 then
+      pptr := (s2 + 1) % NSRC;
+    elsif p1 then
+      pptr := (s1 + 1) % NSRC;
+    endif;
+    kev.v := kgo;
+    if kgo then kev.s := ks; else undefine kev.s; endif;
+    fev.v := fl;
+    if fl then fev.s := fs; else undefine fev.s; endif;
+    flushr.v := false;
+    undefine flushr.s;
+    sentr.v := false;
+    undefine sentr.s;
+    undefine sentr.n;
+
+    -- Dead RAM words: a slot that is free and not about to be read
+    for b2 : bank_t do
+      for s : src_t do
+        if !occ[s][b2 % WIN] & !(pick[0].v & pick[0].s = s & pick[0].n % NBANK = b2)
+           & !(pick[1].v & pick[1].s = s & pick[1].n % NBANK = b2) then
+          undefine ram[b2][s];
+        endif;
+      endfor;
+    endfor;
+
+    for s : src_t do
+      normalize(s);
+    endfor;
+  end;
+endruleset;
+
+-- =============================================================================
+-- Properties
+-- =============================================================================
+invariant "stored count matches the occupancy map"
+  forall s : src_t do
+    stored[s] = (occ[s][0] ? 1 : 0) + (occ[s][1] ? 1 : 0) + (occ[s][2] ? 1 : 0)
+                + (occ[s][3] ? 1 : 0)
+  endforall;
+
+invariant "window bound: credits within the window of freed"
+  forall s : src_t do
+    diff(snd[s], freed[s]) <= WIN
+  endforall;
+
+invariant "freed never passes expected, expected never passes sent"
+  forall s : src_t do
+    diff(expected[s], freed[s]) <= WIN & diff(snd[s], expected[s]) <= WIN
+  endforall;
+
+invariant "every held slot holds a number in the window that was sent"
+  forall s : src_t do
+    forall i : slot_t do
+      !occ[s][i] | (flushr.v & flushr.s = s)
+      | (diff(snd[s], (expected[s] + (i + WIN - expected[s] % WIN) % WIN) % MODN) >= 1
+         & diff(snd[s], (expected[s] + (i + WIN - expected[s] % WIN) % WIN) % MODN) <= HALF)
+    endforall
+  endforall;
+
+invariant "stash never overflows"
+  forall b : bank_t do
+    stash[b].cnt <= SDEPTH
+  endforall;
+
+liveness "the unit can always drain"
+  forall s : src_t do
+    expected[s] = snd[s] & stored[s] = 0 & dnext[s] = snd[s]
+  endforall
+  & !pick[0].v & !rd[0].v & oqn = 0;
