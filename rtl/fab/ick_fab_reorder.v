@@ -26,6 +26,8 @@ module ick_fab_reorder #(
     output wire [ `ICK_FAB_LANES*NODE_W-1:0]   m_rx_src,
     output wire [        `ICK_FAB_LANES-1:0]   m_rx_eop,
     output wire [ `ICK_FAB_LANES*DATA_W-1:0]   m_rx_data,
+    output wire [        `ICK_FAB_LANES-1:0]   free_valid,
+    output wire [ `ICK_FAB_LANES*NODE_W-1:0]   free_src,
     output wire [        `ICK_FAB_LANES-1:0]   release_valid,
     output wire [ `ICK_FAB_LANES*NODE_W-1:0]   release_src,
     output wire                                skip_valid,
@@ -35,7 +37,8 @@ module ick_fab_reorder #(
     output wire [`ICK_FAB_LANES*`ICK_FAB_DROP_W-1:0] drop_cause,
     output wire                                flushed_valid,
     output wire [                NODE_W-1:0]   flushed_src,
-    output wire [                 OCC_W-1:0]   flushed_cells
+    output wire [                 OCC_W-1:0]   flushed_cells,
+    output wire [               COUNT_W-1:0]   flushed_expected
 );
 
   localparam L = `ICK_FAB_LANES;
@@ -140,6 +143,7 @@ module ick_fab_reorder #(
   reg                            flushed_valid_reg;
   reg  [             NODE_W-1:0] flushed_src_reg;
   reg  [              OCC_W-1:0] flushed_cells_reg;
+  reg  [              SEQ_W-1:0] flushed_expected_reg;
   reg  [                  L-1:0] release_valid_reg;
   reg  [           L*NODE_W-1:0] release_src_reg;
 
@@ -152,6 +156,7 @@ module ick_fab_reorder #(
   assign flushed_valid = flushed_valid_reg;
   assign flushed_src   = flushed_src_reg;
   assign flushed_cells = flushed_cells_reg;
+  assign flushed_expected = flushed_expected_reg;
   assign release_valid = release_valid_reg;
   assign release_src   = release_src_reg;
 
@@ -574,9 +579,17 @@ module ick_fab_reorder #(
   end
 
   always @(posedge clk) begin
-    flushed_src_reg   <= flush_reg_src;
-    flushed_cells_reg <= stored_reg[flush_reg_src*OCC_W+:OCC_W];
+    flushed_src_reg      <= flush_reg_src;
+    flushed_cells_reg    <= stored_reg[flush_reg_src*OCC_W+:OCC_W];
+    flushed_expected_reg <= expected_reg[flush_reg_src*SEQ_W+:SEQ_W];
   end
+
+  // A cell leaves its window in the cycle it is chosen, so its free is
+  // reported from the pick register. The ACK of a restart takes its base from
+  // the flushed head, which no pick or skip of the source can pass in the
+  // flush cycle or the one after.
+  assign free_valid = pick_reg_valid;
+  assign free_src   = pick_reg_src;
 
   // ===========================================================================
   // Slot RAM banks and stash
