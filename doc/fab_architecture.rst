@@ -86,7 +86,92 @@ The receive path is ``ick_fab_link_rx`` followed by ``ick_fab_reorder``.
 5. Credit scheduler
 ===================
 
-``ick_fab_credit_sched`` makes at most one grant per cycle.
+``ick_fab_credit_sched`` keeps every per-source count in flops and makes at
+most one grant per cycle in two stages. Demand, room and the next grant size
+are not computed from the counts when a source is picked. They are kept per
+source and moved by increments, so the pick reads only registered bits.
+
+5.1 Per-source state
+--------------------
+
+The registers below are held for each of the ``NUM_NODES`` sources. ``FREED``
+and ``REP_SENT`` are not stored, because ``FREED`` equals
+``GRANTED + room - WINDOW`` and ``REP_SENT`` appears only in the demand.
+
+.. table:: Per-source registers
+
+   ====================  ==========  ==================================================
+   Register              Bits        Content
+   ====================  ==========  ==================================================
+   ``up_reg``            1           Receiver flow UP
+   ``granted_reg``       16          ``GRANTED``
+   ``room_reg``          OCC_W       ``WINDOW - (GRANTED - FREED)``
+   ``demand_reg``        17, signed  ``REP_BACKLOG - (GRANTED - REP_SENT)``
+   ``last_number_reg``   16          ``LAST_NUM``
+   ``deficit_reg``       17, signed  Deficit
+   ``refill_reg``        16          ``WEIGHT x QUANTUM``
+   ``size_reg``          8           ``min(QUANTUM, demand, room)`` when UP, else 0
+   ``eligible_reg``      1           Eligible for a pick
+   ``mark_reg``          1           Count CREDIT wanted
+   ``ack_reg``           1           ACK wanted
+   ``resync_reg``        1           RESYNC wanted
+   ``resync_age_reg``    2           Refresh ticks until a RESYNC may leave
+   ``flush_reg``         1           Flush wanted
+   ====================  ==========  ==================================================
+
+5.2 Grant pipeline
+------------------
+
+Each cycle the next value of demand, room, size and eligibility is computed
+for every source from its registers and the events of the cycle: the grant
+of the grant stage, the STATUS of the STATUS stage, up to three frees and the
+configuration. The pick of the next cycle therefore sees every event up to
+the end of the current one. The two stages are listed below.
+
+.. table:: Grant stages
+
+   =========  ================================================================
+   Stage      Work
+   =========  ================================================================
+   Pick       Candidates are ``eligible_reg``, a positive deficit and not the
+              source in the grant stage, with at least one cell in the bucket.
+              A round-robin pick registers the source.
+   Grant      ``g = min(size_reg[s], tokens / 256)`` from a 32-way mux and one
+              compare. ``g`` is subtracted from the deficit, demand, room and
+              bucket and added to ``GRANTED`` of the source, and its count
+              CREDIT is marked.
+   =========  ================================================================
+
+The longest path starts at the grant-stage source register, runs through the
+size mux, the minimum with the bucket, the demand subtraction of every
+source and its minimum with quantum and room, and ends at ``size_reg``.
+
+The refill of the deficits happens in a cycle with no grant stage, so a
+deficit never takes a grant and a refill together. The products
+``WEIGHT x QUANTUM`` come from one 8 x 8 multiplier that visits one source
+per cycle.
+
+5.3 STATUS stage
+----------------
+
+``status_in_*`` is registered on entry and handled in the next cycle. The
+source's ``granted_reg``, ``room_reg`` and ``last_number_reg`` are read
+through 32-way muxes, the number is compared, and the new demand
+``BACKLOG + SENT - GRANTED`` (``BACKLOG - (WINDOW - room)`` for an INIT) is
+formed, less the grant of the same cycle to that source. ``flush_*``,
+``sent_*`` and ``status_down_*`` are registered outputs loaded in this
+cycle, which gives the two-cycle latency of the specification.
+
+5.4 CREDIT output
+-----------------
+
+The CREDIT output register is loaded when it is empty or taken. The request
+vector is ``ack_reg`` when any ACK is wanted, otherwise the RESYNCs whose age
+has run out, otherwise ``mark_reg``, and one round-robin pointer serves
+whichever vector is used. ``FREED`` for an ACK is formed from the source's
+``granted_reg`` and ``room_reg`` as the message is loaded. Flushes wanted by
+a peer disable are served lowest source first in the cycles that the STATUS
+stage leaves free.
 
 6. Registers
 ============
