@@ -101,7 +101,9 @@ peer is disabled (``PEER_ENABLE``) or the node is not active.
    newer than ``LAST_NUM``         ``REP_BACKLOG`` = BACKLOG, ``LAST_NUM`` = NUMBER
    Without INIT, flow UP, NUMBER   Ignored
    not newer
-   Any other                       ``status_down_*`` for the source, and a RESYNC requested
+   Without INIT, flow DOWN         ``status_down_*`` for the source, and a RESYNC requested
+   INIT, peer disabled or node     Ignored
+   not active
    ==============================  ==========================================================
 
 ``GRANTED`` and ``FREED`` are kept across an INIT, so the room does not
@@ -118,8 +120,8 @@ cycles after the STATUS, and the queued flushes take the cycles that INITs
 leave free, lowest source first. A reset leaves every flow DOWN with no flush
 queued.
 
-A RESYNC is requested for a source when a STATUS of it finds its flow DOWN
-(section 9.4), or when the reorder unit drops a DATA cell of it with cause
+A RESYNC is requested for a source when a STATUS without INIT finds its flow
+DOWN (section 9.4), or when the reorder unit drops a DATA cell of it with cause
 FLOW_DOWN, in a cycle in which the node is active and the flow stays DOWN. A
 request is withdrawn when the flow comes UP or the node stops being active.
 

@@ -369,7 +369,7 @@ module tb_credit_sched;
           m_rep_backlog[s] = status_stage.backlog;
           raise_high(s, 16'(status_stage.sent + status_stage.backlog));
         end
-      end else begin
+      end else if (!status_stage.init) begin
         expected_status_down = s;
         if (active_taken) begin
           if (!m_resync_owed[s]) m_resync_since[s] = cycle;
@@ -648,8 +648,10 @@ module tb_credit_sched;
         end
       endcase
       if (p_state[s] == PEER_WAIT || p_state[s] == PEER_UP) begin
+        // Link receive passes one STATUS per cycle, so a peer waits while
+        // the STATUS in flight would fill that
         if (p_status_timer[s] > 0) p_status_timer[s]--;
-        else begin
+        else if (status_flying.size() < delay_min + 2) begin
           p_status_timer[s] = status_every;
           send_status(s, 1'b0);
         end
