@@ -9,6 +9,7 @@ rtl/fab/ick_fab_tx_flow_state.v
 rtl/fab/ick_fab_tx_flow_status.v
 rtl/fab/ick_fab_tx_flow.v
 rtl/fab/ick_fab_reorder.v
+rtl/fab/ick_fab_credit_sched_pick.v
 rtl/fab/ick_fab_credit_sched.v
 rtl/fab/ick_fab_registers_counter.v
 rtl/fab/ick_fab_registers_counters.v

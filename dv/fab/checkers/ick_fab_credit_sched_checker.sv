@@ -165,10 +165,14 @@ module ick_fab_credit_sched_checker #(
       credit_msg_valid && !credit_msg_ack |-> credit_msg_base == '0)
   else $error("BASE set in a CREDIT without ACK");
 
+  logic [NUM_NODES-1:0] up_before;
+
+  always_ff @(posedge clk) up_before <= rx_flow_up;
+
   a_resync_down :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!credit_msg_valid || credit_msg_ready) ##1 (credit_msg_valid && credit_msg_resync) |->
-      !$past(rx_flow_up[credit_msg_dest]))
+      !up_before[credit_msg_dest])
   else $error("RESYNC chosen for source %0d whose flow is UP", credit_msg_dest);
 
   // ===========================================================================
