@@ -95,7 +95,7 @@ module ick_fab_credit_sched #(
   reg  [    NUM_NODES*AGE_W-1:0] resync_age_next;
   reg  [          NUM_NODES-1:0] flush_next;
   reg  [          NUM_NODES-1:0] positive;
-  reg  [          NUM_NODES-1:0] wanted;
+  reg  [          NUM_NODES-1:0] resync_held;
 
   assign rx_flow_up = up_reg;
 
@@ -193,7 +193,8 @@ module ick_fab_credit_sched #(
   // ---------------------------------------------------------------------------
   // Rate bucket
   // ---------------------------------------------------------------------------
-  wire [  TOKEN_W:0] tokens_sum = {1'b0, tokens_reg} - {1'b0, grant_cells, {FRAC_W{1'b0}}} +
+  wire [  TOKEN_W:0] tokens_sum = {1'b0, tokens_reg} -
+      {{(TOKEN_W + 1 - QUANTUM_W - FRAC_W) {1'b0}}, grant_cells, {FRAC_W{1'b0}}} +
       {{(TOKEN_W + 1 - RATE_W) {1'b0}}, rate_used};
   wire [  TOKEN_W:0] tokens_limit = {1'b0, cfg_bucket_depth, {FRAC_W{1'b0}}};
 
@@ -260,7 +261,7 @@ module ick_fab_credit_sched #(
   reg  [   NODE_W-1:0] message_pointer_reg;
 
   // ACKs first, then RESYNCs whose hold has run out, then count CREDITs
-  wire [NUM_NODES-1:0] resync_ready = resync_reg & ~wanted;
+  wire [NUM_NODES-1:0] resync_ready = resync_reg & ~resync_held;
   wire                 ack_any = ack_reg != {NUM_NODES{1'b0}};
   wire                 resync_any = resync_ready != {NUM_NODES{1'b0}};
   wire [NUM_NODES-1:0] message_request = ack_any ? ack_reg : resync_any ? resync_ready : mark_reg;
@@ -270,10 +271,11 @@ module ick_fab_credit_sched #(
       (!credit_valid_reg || credit_msg_ready);
   wire                 message_resync = !ack_any && resync_any;
 
+  // FREED of every source is formed beside the pick, so that only a mux
+  // follows it
+  reg  [NUM_NODES*COUNT_W-1:0] freed;
   wire [  COUNT_W-1:0] message_granted = granted_reg[message_src*COUNT_W+:COUNT_W];
-  wire [    OCC_W-1:0] message_room = room_reg[message_src*OCC_W+:OCC_W];
-  wire [  COUNT_W-1:0] message_freed = message_granted - WINDOW_COUNT +
-      {{(COUNT_W - OCC_W) {1'b0}}, message_room};
+  wire [  COUNT_W-1:0] message_freed = freed[message_src*COUNT_W+:COUNT_W];
 
   ick_fab_credit_sched_pick #(
       .NUM_NODES(NUM_NODES),
@@ -350,7 +352,9 @@ module ick_fab_credit_sched #(
     for (source = 0; source < NUM_NODES; source = source + 1) begin
       positive[source] = !deficit_reg[source*DEFICIT_W+DEFICIT_W-1] &&
           (deficit_reg[source*DEFICIT_W+:DEFICIT_W] != {DEFICIT_W{1'b0}});
-      wanted[source] = resync_age_reg[source*AGE_W+:AGE_W] != {AGE_W{1'b0}};
+      resync_held[source] = resync_age_reg[source*AGE_W+:AGE_W] != {AGE_W{1'b0}};
+      freed[source*COUNT_W+:COUNT_W] = granted_reg[source*COUNT_W+:COUNT_W] - WINDOW_COUNT +
+          {{(COUNT_W - OCC_W) {1'b0}}, room_reg[source*OCC_W+:OCC_W]};
     end
   end
 

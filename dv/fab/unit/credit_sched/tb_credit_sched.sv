@@ -550,6 +550,7 @@ module tb_credit_sched;
   int            r_head_since     [NUM_NODES];
   int            r_pointer = 0;
   bit            hold_frees = 1'b0;
+  bit            hold_source      [NUM_NODES];
   bit            traffic = 1'b1;
 
   task automatic env_reset();
@@ -682,7 +683,7 @@ module tb_credit_sched;
     for (int step = 0; step < NUM_NODES && lane < LANES; step++) begin
       int s;
       s = (r_pointer + step) % NUM_NODES;
-      while (lane < LANES && r_stored[s].exists(int'(r_expected[s])) &&
+      while (!hold_source[s] && lane < LANES && r_stored[s].exists(int'(r_expected[s])) &&
              rand_range(1, 100) <= consumer_percent) begin
         r_stored[s].delete(int'(r_expected[s]));
         release_valid[lane] = 1'b1;
@@ -1075,6 +1076,25 @@ module tb_credit_sched;
     end
   endtask
 
+  // A source whose window is full while another is served must not bank
+  // deficit for the time when its consumer resumes
+  task automatic test_idle_no_bank();
+    longint start_granted[2];
+    real    share;
+    start_sources(2);
+    run(2000);
+    hold_source[1] = 1'b1;
+    run(4000);
+    hold_source[1] = 1'b0;
+    run(200);
+    for (int s = 0; s < 2; s++) start_granted[s] = m_granted_total[s];
+    run(1000);
+    share = real'(m_granted_total[1] - start_granted[1]) /
+        real'(m_granted_total[0] - start_granted[0] + m_granted_total[1] - start_granted[1]);
+    $display("source 1 share after its window reopened: %.4f", share);
+    if (share < 0.45 || share > 0.55) fail($sformatf("source 1 share %.4f, expected 0.5", share));
+  endtask
+
   // Random configuration, delays, losses, disables and ready
   task automatic test_random();
     $display("random: %0d sources, quantum %0d, rate %0d, depth %0d, refresh %0d", active_sources,
@@ -1111,6 +1131,7 @@ module tb_credit_sched;
       p_epoch[s] = 0;
       p_enabled[s] = 1'b0;
       p_silent[s] = 1'b0;
+      hold_source[s] = 1'b0;
       p_backlog[s] = backlog_level;
       m_granted_total[s] = 0;
     end
@@ -1174,6 +1195,7 @@ module tb_credit_sched;
       "rate_1_0", "rate_1_5": test_rate();
       "peer_disable": test_peer_disable();
       "reset_mid": test_reset_mid();
+      "idle_no_bank": test_idle_no_bank();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
