@@ -64,7 +64,7 @@ module ick_fab_credit_sched_checker #(
       outstanding = granted[s] - freed[s];
       window_ok[s] = outstanding <= COUNT_W'(WINDOW);
       granted_match[s] = granted_reg[s*COUNT_W+:COUNT_W] == granted[s];
-      room_match[s] = COUNT_W'(room_reg[s*OCC_W+:OCC_W]) == COUNT_W'(COUNT_W'(WINDOW) - outstanding);
+      room_match[s] = COUNT_W'(room_reg[s*OCC_W+:OCC_W]) == (COUNT_W'(WINDOW) - outstanding);
     end
     rate_used = (cfg_rate > RATE_W'(FULL_RATE)) ? RATE_W'(FULL_RATE) : cfg_rate;
     bucket_limit = TOKEN_W'({cfg_bucket_depth, {`ICK_FAB_RATE_FRAC_W{1'b0}}});
