@@ -139,6 +139,7 @@ module tb_credit_sched;
   int    noise_percent = 0;
   bit    infinite_backlog = 1'b1;
   int    backlog_level = 2000;
+  int    arrival_percent = 0;
 
   function automatic int rand_range(int low, int high);
     if (high <= low) return low;
@@ -179,6 +180,8 @@ module tb_credit_sched;
   int            m_last_resync    [NUM_NODES];
   int            m_last_credit    [NUM_NODES];
   int            m_up_since       [NUM_NODES];
+  int            m_last_same      [NUM_NODES];
+  int            m_count_credits  [NUM_NODES];
   longint        m_granted_total  [NUM_NODES];
 
   // Inputs as driven for the coming edge and as taken at the last two edges
@@ -246,6 +249,7 @@ module tb_credit_sched;
       m_last_resync[s] = -1000000;
       m_last_credit[s] = cycle;
       m_up_since[s] = cycle;
+      m_last_same[s] = -1000000;
     end
     status_taken.valid = 1'b0;
     status_stage.valid = 1'b0;
@@ -323,7 +327,16 @@ module tb_credit_sched;
       m_last_resync[s] = cycle;
     end else begin
       count_credit++;
+      m_count_credits[s]++;
       if (!m_up[s]) fail($sformatf("count CREDIT to %0d while its flow is DOWN", s));
+
+      // Only the refresh sends a count CREDIT without a new LIMIT
+      if (credit_msg_limit == m_limit[s]) begin
+        if (cycle - m_last_same[s] < refresh / 2)
+          fail($sformatf("CREDIT to %0d repeats LIMIT %0d %0d cycles after the last repeat", s,
+                         credit_msg_limit, cycle - m_last_same[s]));
+        m_last_same[s] = cycle;
+      end
       if (credit_msg_base != 16'd0) fail("count CREDIT with a BASE");
       check_limit(s, credit_msg_limit, "CREDIT");
       m_last_credit[s] = cycle;
@@ -611,7 +624,10 @@ module tb_credit_sched;
       end
     end
 
-    for (int s = 0; s < NUM_NODES; s++) begin
+    // The peers take turns first, so that the STATUS throttle below is fair
+    for (int step = 0; step < NUM_NODES; step++) begin
+      int s;
+      s = (step + cycle) % NUM_NODES;
       if (p_silent[s]) continue;
       case (p_state[s])
         PEER_DOWN: begin
@@ -648,6 +664,7 @@ module tb_credit_sched;
           end
         end
       endcase
+      if (!infinite_backlog && rand_range(1, 100) <= arrival_percent) p_backlog[s]++;
       if (p_state[s] == PEER_WAIT || p_state[s] == PEER_UP) begin
         // Link receive passes one STATUS per cycle, so a peer waits while
         // the STATUS in flight would fill that
@@ -1095,6 +1112,64 @@ module tb_credit_sched;
     if (share < 0.45 || share > 0.55) fail($sformatf("source 1 share %.4f, expected 0.5", share));
   endtask
 
+  // Backlog reported exactly, STATUS often, so that STATUS and grants of one
+  // source meet and no grant may pass the cells the peer holds
+  task automatic test_exact_backlog();
+    start_sources(4);
+    run(6000);
+    arrival_percent = 0;
+    run(4000);
+    for (int s = 0; s < 4; s++) begin
+      if (p_backlog[s] != 0 || m_limit[s] != p_sent[s])
+        fail($sformatf("source %0d: backlog %0d left, LIMIT %0d, sent %0d", s, p_backlog[s],
+                       m_limit[s], p_sent[s]));
+    end
+  endtask
+
+  // Every source is served its CREDIT while link transmit takes fewer
+  // CREDITs than the grants would fill
+  task automatic test_credit_fair();
+    start_sources(NUM_NODES);
+    run(12000);
+    for (int s = 0; s < NUM_NODES; s++) begin
+      if (m_count_credits[s] < 20) fail($sformatf("source %0d got %0d CREDITs", s, m_count_credits[s]));
+    end
+  endtask
+
+  // One UP flow without grants gets one refresh CREDIT per period
+  task automatic test_refresh_count();
+    int credits;
+    cfg_peer_enable[0] = 1'b1;
+    p_silent[0] = 1'b1;
+    directed_status(0, 16'd1, 16'd0, 16'd0, 1'b1);
+    run(4 * refresh);
+    credits = m_count_credits[0];
+    run(200 * refresh);
+    credits = m_count_credits[0] - credits;
+    if (credits < 199 || credits > 201)
+      fail($sformatf("%0d refresh CREDITs in 200 refresh periods", credits));
+  endtask
+
+  // Flows that come up right after reset are refilled from the first
+  // products of weight and quantum
+  task automatic test_fast_start();
+    longint start_granted[2];
+    real    share;
+    for (int s = NUM_NODES - 2; s < NUM_NODES; s++) begin
+      p_timer[s] = 0;
+      cfg_peer_enable[s] = 1'b1;
+      p_enabled[s] = 1'b1;
+    end
+    run(100);
+    for (int s = 0; s < 2; s++) start_granted[s] = m_granted_total[NUM_NODES-2+s];
+    run(3000);
+    share = real'(m_granted_total[NUM_NODES-2] - start_granted[0]) /
+        real'(m_granted_total[NUM_NODES-2] - start_granted[0] + m_granted_total[NUM_NODES-1] -
+              start_granted[1]);
+    $display("weight 1 share beside weight 2: %.4f", share);
+    if (share < 0.31 || share > 0.36) fail($sformatf("weight 1 share %.4f, expected 0.333", share));
+  endtask
+
   // Random configuration, delays, losses, disables and ready
   task automatic test_random();
     $display("random: %0d sources, quantum %0d, rate %0d, depth %0d, refresh %0d", active_sources,
@@ -1132,8 +1207,8 @@ module tb_credit_sched;
       p_enabled[s] = 1'b0;
       p_silent[s] = 1'b0;
       hold_source[s] = 1'b0;
-      p_backlog[s] = backlog_level;
       m_granted_total[s] = 0;
+      m_count_credits[s] = 0;
     end
     status_drive = '{default: 0};
     status_taken = '{default: 0};
@@ -1159,6 +1234,29 @@ module tb_credit_sched;
         rate = test_name == "rate_1_0" ? 256 : 384;
         depth = 32;
       end
+      "exact_backlog": begin
+        infinite_backlog = 1'b0;
+        backlog_level = 3000;
+        arrival_percent = 30;
+        status_every = 1;
+        delay_min = 2;
+        delay_max = 6;
+        rate = 512;
+        quantum = 8;
+      end
+      "credit_fair": begin
+        active_sources = NUM_NODES;
+        ready_percent = 60;
+        rate = 384;
+      end
+      "refresh_count": refresh = 64;
+      "fast_start": begin
+        peer_quiet = 0;
+        delay_min = 1;
+        delay_max = 3;
+        weights[NUM_NODES-2] = 1;
+        weights[NUM_NODES-1] = 2;
+      end
       "random": begin
         active_sources = rand_range(2, NUM_NODES);
         quantum = rand_range(1, 12);
@@ -1177,6 +1275,7 @@ module tb_credit_sched;
       end
       default: ;
     endcase
+    for (int s = 0; s < NUM_NODES; s++) p_backlog[s] = backlog_level;
     apply_config();
     model_reset();
     env_reset();
@@ -1196,6 +1295,10 @@ module tb_credit_sched;
       "peer_disable": test_peer_disable();
       "reset_mid": test_reset_mid();
       "idle_no_bank": test_idle_no_bank();
+      "exact_backlog": test_exact_backlog();
+      "credit_fair": test_credit_fair();
+      "refresh_count": test_refresh_count();
+      "fast_start": test_fast_start();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
