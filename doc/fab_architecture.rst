@@ -440,9 +440,11 @@ the end of the current one. The two stages are listed below.
               CREDIT is marked.
    =========  ================================================================
 
-The longest path starts at the grant-stage source register, runs through the
+The grant path starts at the grant-stage source register, runs through the
 size mux, the minimum with the bucket, the demand subtraction of every
-source and its minimum with quantum and room, and ends at ``size_reg``.
+source and its minimum with quantum and room, and ends at ``size_reg``. The
+STATUS path of section 5.3 ends at the same registers and is the longer of
+the two.
 
 The refill of the deficits happens in a cycle with no grant stage, so a
 deficit never takes a grant and a refill together. The products
@@ -466,10 +468,34 @@ cycle, which gives the two-cycle latency of the specification.
 The CREDIT output register is loaded when it is empty or taken. The request
 vector is ``ack_reg`` when any ACK is wanted, otherwise the RESYNCs whose age
 has run out, otherwise ``mark_reg``, and one round-robin pointer serves
-whichever vector is used. ``FREED`` for an ACK is formed from the source's
-``granted_reg`` and ``room_reg`` as the message is loaded. Flushes wanted by
-a peer disable are served lowest source first in the cycles that the STATUS
-stage leaves free.
+whichever vector is used. ``FREED`` of every source is formed from its
+``granted_reg`` and ``room_reg`` in parallel with the pick, because an adder
+after the 32-way mux left too little of the cycle. Flushes wanted by a peer
+disable are served lowest source first in the cycles that the STATUS stage
+leaves free.
+
+5.5 Synthesis
+-------------
+
+The unit alone at product size meets 400 MHz on the ASAP7 slow corner. Its
+figures are listed below.
+
+.. table:: Credit scheduler synthesis
+
+   ==============================  ==============================
+   Figure                          Value
+   ==============================  ==============================
+   Cells                           21,517
+   Flip-flops                      3,641
+   Area                            2,915 um2
+   Worst slack, layout estimate    6 ps
+   Worst slack, ideal clock        50 ps
+   Worst path                      ``cfg_peer_enable`` and the
+                                   STATUS stage to ``eligible_reg``
+   ==============================  ==============================
+
+Synthesis trades the spare time of a loose clock for area, so the small slack
+is not a limit. A build for speed would leave about 1 ns.
 
 6. Registers
 ============

@@ -213,4 +213,9 @@ configuration events that it drives and from the CREDITs it sees.
   source are more than ``REFRESH_PERIOD`` cycles apart, and every drop of a
   DOWN flow is followed by a RESYNC within two refresh periods while the
   flow stays DOWN. Every UP flow gets a CREDIT at least once per refresh
-  period while link transmit takes one every cycle.
+  period while link transmit takes one every cycle, and exactly one per
+  period when it is never granted. A count CREDIT that repeats the last
+  LIMIT of its source comes from a refresh, so two of them are at least half
+  a refresh period apart.
+* Drain. With the backlog reported exactly and STATUS meeting grants, every
+  cell the sources hold is granted, and no more.
