@@ -21,13 +21,16 @@ module ick_fab_credit_sched #(
     input  wire [                   COUNT_W-1:0] status_in_sent,
     input  wire [                 BACKLOG_W-1:0] status_in_backlog,
     input  wire                                  status_in_init,
-    input  wire [            `ICK_FAB_LANES-1:0] release_valid,
-    input  wire [     `ICK_FAB_LANES*NODE_W-1:0] release_src,
+    input  wire [            `ICK_FAB_LANES-1:0] free_valid,
+    input  wire [     `ICK_FAB_LANES*NODE_W-1:0] free_src,
     input  wire                                  skip_valid,
     input  wire [                    NODE_W-1:0] skip_src,
     input  wire [            `ICK_FAB_LANES-1:0] drop_valid,
     input  wire [     `ICK_FAB_LANES*NODE_W-1:0] drop_src,
     input  wire [`ICK_FAB_LANES*`ICK_FAB_DROP_W-1:0] drop_cause,
+    input  wire                                  flushed_valid,
+    input  wire [                    NODE_W-1:0] flushed_src,
+    input  wire [                   COUNT_W-1:0] flushed_expected,
     output wire [                 NUM_NODES-1:0] rx_flow_up,
     output wire                                  flush_valid,
     output wire [                    NODE_W-1:0] flush_src,
@@ -80,6 +83,7 @@ module ick_fab_credit_sched #(
   reg  [          NUM_NODES-1:0] resync_reg;
   reg  [    NUM_NODES*AGE_W-1:0] resync_age_reg;
   reg  [          NUM_NODES-1:0] flush_reg;
+  reg  [          NUM_NODES-1:0] restart_reg;
 
   reg  [          NUM_NODES-1:0] up_next;
   reg  [  NUM_NODES*COUNT_W-1:0] granted_next;
@@ -94,6 +98,7 @@ module ick_fab_credit_sched #(
   reg  [          NUM_NODES-1:0] resync_next;
   reg  [    NUM_NODES*AGE_W-1:0] resync_age_next;
   reg  [          NUM_NODES-1:0] flush_next;
+  reg  [          NUM_NODES-1:0] restart_next;
   reg  [          NUM_NODES-1:0] positive;
   reg  [          NUM_NODES-1:0] resync_held;
 
@@ -318,6 +323,27 @@ module ick_fab_credit_sched #(
   assign credit_msg_resync = credit_resync_reg;
 
   // ===========================================================================
+  // Restart
+  // ===========================================================================
+  // The ACK of an INIT waits for the flush to take effect. FREED and
+  // REP_SENT are then set to the head that the reorder unit reports, so the
+  // room and the demand of the source move by the same difference.
+  reg [          1:0] flushed_frees;
+  wire [  COUNT_W-1:0] flushed_freed = freed[flushed_src*COUNT_W+:COUNT_W];
+  wire                 restart_done = flushed_valid && restart_reg[flushed_src];
+  wire [  COUNT_W-1:0] restart_delta = flushed_expected - flushed_freed -
+      {{(COUNT_W - 2) {1'b0}}, flushed_frees};
+
+  always @* begin
+    flushed_frees = 2'd0;
+    for (lane = 0; lane < L; lane = lane + 1) begin
+      if (free_valid[lane] && (free_src[lane*NODE_W+:NODE_W] == flushed_src))
+        flushed_frees = flushed_frees + 1'b1;
+    end
+    if (skip_valid && (skip_src == flushed_src)) flushed_frees = flushed_frees + 1'b1;
+  end
+
+  // ===========================================================================
   // Next state of every source
   // ===========================================================================
   reg [          1:0] frees;
@@ -330,6 +356,7 @@ module ick_fab_credit_sched #(
   reg                 sent_here;
   reg                 cleared_here;
   reg                 flush_here;
+  reg                 restart_here;
   reg [ DEMAND_W-1:0] demand_now;
   reg [DEFICIT_W-1:0] deficit_now;
   reg [DEFICIT_W-1:0] refill_now;
@@ -363,7 +390,7 @@ module ick_fab_credit_sched #(
       // Events of this source
       frees = 2'd0;
       for (lane = 0; lane < L; lane = lane + 1) begin
-        if (release_valid[lane] && (release_src[lane*NODE_W+:NODE_W] == source[NODE_W-1:0]))
+        if (free_valid[lane] && (free_src[lane*NODE_W+:NODE_W] == source[NODE_W-1:0]))
           frees = frees + 1'b1;
       end
       if (skip_valid && (skip_src == source[NODE_W-1:0])) frees = frees + 1'b1;
@@ -381,21 +408,31 @@ module ick_fab_credit_sched #(
       sent_here = message_load && (message_src == source[NODE_W-1:0]);
       cleared_here = sent_here && !message_resync;
       flush_here = !init_taken && (flush_choice == source[NODE_W-1:0]);
+      restart_here = restart_done && (flushed_src == source[NODE_W-1:0]);
 
       // Flow state
       up_next[source] = init_here || (up_reg[source] && !going_down);
       last_number_next[source*COUNT_W+:COUNT_W] = status_here ? status_number_reg :
           last_number_reg[source*COUNT_W+:COUNT_W];
       flush_next[source] = going_down || (flush_reg[source] && !flush_here && !init_here);
+      restart_next[source] = up_next[source] && (init_here || (restart_reg[source] && !restart_here));
 
       // Counts
       granted_next[source*COUNT_W+:COUNT_W] = granted_reg[source*COUNT_W+:COUNT_W] +
           {{(COUNT_W - QUANTUM_W) {1'b0}}, granted_here};
       room_now = room_reg[source*OCC_W+:OCC_W] - {{(OCC_W - QUANTUM_W) {1'b0}}, granted_here} +
           {{(OCC_W - 2) {1'b0}}, frees};
-      room_next[source*OCC_W+:OCC_W] = room_now;
       demand_now = status_here ? status_demand :
           demand_reg[source*DEMAND_W+:DEMAND_W] - {{(DEMAND_W - QUANTUM_W) {1'b0}}, granted_here};
+
+      // REP_SENT follows FREED until the restart is done
+      if (restart_reg[source] && !init_here)
+        demand_now = demand_now + {{(DEMAND_W - 2) {1'b0}}, frees};
+      if (restart_here) begin
+        room_now = room_now + restart_delta[OCC_W-1:0];
+        demand_now = demand_now + {{(DEMAND_W - COUNT_W) {restart_delta[COUNT_W-1]}}, restart_delta};
+      end
+      room_next[source*OCC_W+:OCC_W] = room_now;
       demand_next[source*DEMAND_W+:DEMAND_W] = demand_now;
 
       // Deficit: a grant, a refill or a flow going down
@@ -423,7 +460,8 @@ module ick_fab_credit_sched #(
       // CREDIT wanted
       mark_next[source] = up_next[source] &&
           (grant_here || refresh_tick || (mark_reg[source] && !cleared_here));
-      ack_next[source] = up_next[source] && (init_here || (ack_reg[source] && !sent_here));
+      ack_next[source] = up_next[source] && !init_here &&
+          (restart_here || (ack_reg[source] && !sent_here));
       resync_next[source] = !up_next[source] && node_active &&
           (request_here || (resync_reg[source] && !(sent_here && message_resync)));
 
@@ -451,6 +489,7 @@ module ick_fab_credit_sched #(
       resync_reg      <= {NUM_NODES{1'b0}};
       resync_age_reg  <= {NUM_NODES * AGE_W{1'b0}};
       flush_reg       <= {NUM_NODES{1'b0}};
+      restart_reg     <= {NUM_NODES{1'b0}};
     end else begin
       up_reg          <= up_next;
       granted_reg     <= granted_next;
@@ -465,6 +504,7 @@ module ick_fab_credit_sched #(
       resync_reg      <= resync_next;
       resync_age_reg  <= resync_age_next;
       flush_reg       <= flush_next;
+      restart_reg     <= restart_next;
     end
   end
 

@@ -11,10 +11,14 @@ module ick_fab_credit_sched_checker #(
     input logic                                                          node_active,
     input logic [                                         RATE_W-1:0]    cfg_rate,
     input logic [                                        DEPTH_W-1:0]    cfg_bucket_depth,
-    input logic [                                  `ICK_FAB_LANES-1:0]   release_valid,
-    input logic [                           `ICK_FAB_LANES*NODE_W-1:0]   release_src,
+    input logic [                                  `ICK_FAB_LANES-1:0]   free_valid,
+    input logic [                           `ICK_FAB_LANES*NODE_W-1:0]   free_src,
     input logic                                                          skip_valid,
     input logic [                                         NODE_W-1:0]    skip_src,
+    input logic                                                          flushed_valid,
+    input logic [                                         NODE_W-1:0]    flushed_src,
+    input logic [                                        COUNT_W-1:0]    flushed_expected,
+    input logic [                                      NUM_NODES-1:0]    restart_reg,
     input logic [                                      NUM_NODES-1:0]    rx_flow_up,
     input logic                                                          flush_valid,
     input logic [                                         NODE_W-1:0]    flush_src,
@@ -83,10 +87,13 @@ module ick_fab_credit_sched_checker #(
     end else begin
       for (int s = 0; s < NUM_NODES; s++) begin
         logic [1:0] frees;
-        frees = 2'(release_valid[0] && release_src[0+:NODE_W] == NODE_W'(s)) +
-            2'(release_valid[1] && release_src[NODE_W+:NODE_W] == NODE_W'(s)) +
+        frees = 2'(free_valid[0] && free_src[0+:NODE_W] == NODE_W'(s)) +
+            2'(free_valid[1] && free_src[NODE_W+:NODE_W] == NODE_W'(s)) +
             2'(skip_valid && skip_src == NODE_W'(s));
-        freed[s] <= freed[s] + COUNT_W'(frees);
+        // A restart sets FREED to the head the reorder unit reports
+        if (flushed_valid && flushed_src == NODE_W'(s) && restart_reg[s])
+          freed[s] <= flushed_expected;
+        else freed[s] <= freed[s] + COUNT_W'(frees);
         if (grant_valid && stage_src_reg == NODE_W'(s))
           granted[s] <= granted[s] + COUNT_W'(grant_cells);
       end
@@ -167,7 +174,12 @@ module ick_fab_credit_sched_checker #(
 
   logic [NUM_NODES-1:0] up_before;
 
-  always_ff @(posedge clk) up_before <= rx_flow_up;
+  logic [NUM_NODES-1:0] restart_before;
+
+  always_ff @(posedge clk) begin
+    up_before <= rx_flow_up;
+    restart_before <= restart_reg;
+  end
 
   a_resync_down :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -186,6 +198,13 @@ module ick_fab_credit_sched_checker #(
           $rose(rx_flow_up[source]) |-> flush_valid && (flush_src == source) && sent_valid &&
           (sent_src == source))
       else $error("flow %0d came UP without an INIT flush", source);
+
+      a_ack_after_flush :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (!credit_msg_valid || credit_msg_ready) ##1
+          (credit_msg_valid && credit_msg_ack && credit_msg_dest == source) |->
+          !restart_before[source])
+      else $error("ACK to %0d before its restart flush took effect", source);
     end
   endgenerate
 
@@ -207,10 +226,14 @@ bind ick_fab_credit_sched ick_fab_credit_sched_checker #(
     .node_active      (node_active),
     .cfg_rate         (cfg_rate),
     .cfg_bucket_depth (cfg_bucket_depth),
-    .release_valid    (release_valid),
-    .release_src      (release_src),
+    .free_valid       (free_valid),
+    .free_src         (free_src),
     .skip_valid       (skip_valid),
     .skip_src         (skip_src),
+    .flushed_valid    (flushed_valid),
+    .flushed_src      (flushed_src),
+    .flushed_expected (flushed_expected),
+    .restart_reg      (restart_reg),
     .rx_flow_up       (rx_flow_up),
     .flush_valid      (flush_valid),
     .flush_src        (flush_src),

@@ -46,13 +46,16 @@ module tb_credit_sched;
   logic [           COUNT_W-1:0] status_in_sent = '0;
   logic [           COUNT_W-1:0] status_in_backlog = '0;
   logic                          status_in_init = 1'b0;
-  logic [             LANES-1:0] release_valid = '0;
-  logic [      LANES*NODE_W-1:0] release_src = '0;
+  logic [             LANES-1:0] free_valid = '0;
+  logic [      LANES*NODE_W-1:0] free_src = '0;
   logic                          skip_valid = 1'b0;
   logic [            NODE_W-1:0] skip_src = '0;
   logic [             LANES-1:0] drop_valid = '0;
   logic [      LANES*NODE_W-1:0] drop_src = '0;
   logic [      LANES*DROP_W-1:0] drop_cause = '0;
+  logic                          flushed_valid = 1'b0;
+  logic [            NODE_W-1:0] flushed_src = '0;
+  logic [           COUNT_W-1:0] flushed_expected = '0;
   wire  [         NUM_NODES-1:0] rx_flow_up;
   wire                           flush_valid;
   wire  [            NODE_W-1:0] flush_src;
@@ -92,13 +95,16 @@ module tb_credit_sched;
       .status_in_sent    (status_in_sent),
       .status_in_backlog (status_in_backlog),
       .status_in_init    (status_in_init),
-      .release_valid     (release_valid),
-      .release_src       (release_src),
+      .free_valid     (free_valid),
+      .free_src       (free_src),
       .skip_valid        (skip_valid),
       .skip_src          (skip_src),
       .drop_valid        (drop_valid),
       .drop_src          (drop_src),
       .drop_cause        (drop_cause),
+      .flushed_valid     (flushed_valid),
+      .flushed_src       (flushed_src),
+      .flushed_expected  (flushed_expected),
       .rx_flow_up        (rx_flow_up),
       .flush_valid       (flush_valid),
       .flush_src         (flush_src),
@@ -174,6 +180,8 @@ module tb_credit_sched;
   logic   [15:0] m_limit          [NUM_NODES];
   bit            m_flush_pending  [NUM_NODES];
   bit            m_ack_owed       [NUM_NODES];
+  bit            m_restart        [NUM_NODES];
+  bit            m_restart_before [NUM_NODES];
   int            m_ack_since      [NUM_NODES];
   bit            m_resync_owed    [NUM_NODES];
   int            m_resync_since   [NUM_NODES];
@@ -200,13 +208,16 @@ module tb_credit_sched;
   bit                          reset_taken = 1'b1;
   bit                          active_taken = 1'b0;
   logic    [    NUM_NODES-1:0] peer_taken = '0;
-  logic    [        LANES-1:0] release_taken = '0;
-  logic    [ LANES*NODE_W-1:0] release_src_taken = '0;
+  logic    [        LANES-1:0] free_taken = '0;
+  logic    [ LANES*NODE_W-1:0] free_src_taken = '0;
   bit                          skip_taken = 1'b0;
   int                          skip_src_taken = 0;
   logic    [        LANES-1:0] drop_taken = '0;
   logic    [ LANES*NODE_W-1:0] drop_src_taken = '0;
   logic    [ LANES*DROP_W-1:0] drop_cause_taken = '0;
+  bit                          flushed_taken = 1'b0;
+  int                          flushed_src_taken = 0;
+  logic    [15:0]              flushed_expected_taken;
   logic    [15:0]              ack_limit;
   logic    [15:0]              ack_base;
   bit            message_was_valid = 1'b0;
@@ -245,6 +256,7 @@ module tb_credit_sched;
       m_limit[s] = '0;
       m_flush_pending[s] = 1'b0;
       m_ack_owed[s] = 1'b0;
+      m_restart[s] = 1'b0;
       m_resync_owed[s] = 1'b0;
       m_last_resync[s] = -1000000;
       m_last_credit[s] = cycle;
@@ -355,7 +367,10 @@ module tb_credit_sched;
     expected_sent_src = -1;
     expected_status_down = -1;
     flush_choice = lowest_flush();
-    for (s = 0; s < NUM_NODES; s++) m_up_before[s] = m_up[s];
+    for (s = 0; s < NUM_NODES; s++) begin
+      m_up_before[s] = m_up[s];
+      m_restart_before[s] = m_restart[s];
+    end
 
     if (status_stage.valid) begin
       s = status_stage.src;
@@ -370,8 +385,9 @@ module tb_credit_sched;
         raise_high(s, 16'(m_freed[s] + status_stage.backlog));
         if (!m_up[s]) m_up_since[s] = cycle;
         m_up[s] = 1'b1;
-        if (!m_ack_owed[s]) m_ack_since[s] = cycle;
-        m_ack_owed[s] = 1'b1;
+        if (!m_ack_owed[s] && !m_restart[s]) m_ack_since[s] = cycle;
+        m_ack_owed[s] = 1'b0;
+        m_restart[s] = 1'b1;
         m_resync_owed[s] = 1'b0;
       end else if (!status_stage.init && m_up[s]) begin
         if (newer(status_stage.number, m_last_number[s])) begin
@@ -401,6 +417,7 @@ module tb_credit_sched;
         m_up[s] = 1'b0;
         m_flush_pending[s] = 1'b1;
         m_ack_owed[s] = 1'b0;
+        m_restart[s] = 1'b0;
       end
       if (!active_taken) m_resync_owed[s] = 1'b0;
     end
@@ -419,14 +436,29 @@ module tb_credit_sched;
 
     // Frees
     for (int lane = 0; lane < LANES; lane++) begin
-      if (release_taken[lane]) begin
-        s = int'(release_src_taken[lane*NODE_W+:NODE_W]);
+      if (free_taken[lane]) begin
+        s = int'(free_src_taken[lane*NODE_W+:NODE_W]);
         m_freed[s] = m_freed[s] + 1'b1;
       end
     end
     if (skip_taken) begin
       s = skip_src_taken;
       m_freed[s] = m_freed[s] + 1'b1;
+    end
+
+    // A restart is done once its flush has taken effect: FREED is the head
+    // and the ACK is owed
+    if (flushed_taken && m_restart_before[flushed_src_taken]) begin
+      s = flushed_src_taken;
+      if (flushed_expected_taken != m_freed[s])
+        fail($sformatf("flushed head %0d of %0d differs from FREED %0d", flushed_expected_taken, s,
+                       m_freed[s]));
+      m_freed[s] = flushed_expected_taken;
+      raise_high(s, 16'(flushed_expected_taken + m_rep_backlog[s]));
+      if (m_up[s] && !(status_stage.valid && status_stage.init && status_stage.src == s)) begin
+        m_ack_owed[s] = 1'b1;
+        m_restart[s] = 1'b0;
+      end
     end
   endtask
 
@@ -478,7 +510,7 @@ module tb_credit_sched;
       resync_deadline += 8 * NUM_NODES;
     end
     for (int s = 0; s < NUM_NODES; s++) begin
-      if (m_ack_owed[s] && cycle - m_ack_since[s] > ack_deadline) begin
+      if ((m_ack_owed[s] || m_restart[s]) && cycle - m_ack_since[s] > ack_deadline) begin
         fail($sformatf("no ACK to %0d for %0d cycles after its INIT", s, cycle - m_ack_since[s]));
         m_ack_since[s] = cycle;
       end
@@ -556,6 +588,8 @@ module tb_credit_sched;
   status_msg_t   status_flying    [$];
   status_t       status_directed  [$];
   int            drops_waiting    [$];
+  int            flushes_waiting  [$];
+  int            flushes_due      [$];
 
   logic   [15:0] r_expected       [NUM_NODES];
   bit            r_stored         [NUM_NODES] [int];
@@ -584,6 +618,8 @@ module tb_credit_sched;
     cells_flying.delete();
     status_flying.delete();
     drops_waiting.delete();
+    flushes_waiting.delete();
+    flushes_due.delete();
   endtask
 
   task automatic send_status(int s, bit init);
@@ -694,7 +730,7 @@ module tb_credit_sched;
     end
 
     if (hold_frees) return;
-    release_valid = '0;
+    free_valid = '0;
     skip_valid = 1'b0;
     lane = 0;
     for (int step = 0; step < NUM_NODES && lane < LANES; step++) begin
@@ -703,8 +739,8 @@ module tb_credit_sched;
       while (!hold_source[s] && lane < LANES && r_stored[s].exists(int'(r_expected[s])) &&
              rand_range(1, 100) <= consumer_percent) begin
         r_stored[s].delete(int'(r_expected[s]));
-        release_valid[lane] = 1'b1;
-        release_src[lane*NODE_W+:NODE_W] = NODE_W'(s);
+        free_valid[lane] = 1'b1;
+        free_src[lane*NODE_W+:NODE_W] = NODE_W'(s);
         r_expected[s] = r_expected[s] + 1'b1;
         r_head_since[s] = cycle;
         lane++;
@@ -735,6 +771,17 @@ module tb_credit_sched;
         drop_src[lane*NODE_W+:NODE_W] = NODE_W'(rand_range(0, NUM_NODES - 1));
         drop_cause[lane*DROP_W+:DROP_W] = DROP_W'(rand_range(0, 2));
       end
+    end
+  endtask
+
+  // The reorder unit reports each flush, with its head, a few cycles later
+  task automatic env_flushed();
+    flushed_valid = 1'b0;
+    if (flushes_waiting.size() != 0 && flushes_due[0] <= cycle) begin
+      flushed_valid = 1'b1;
+      flushed_src = NODE_W'(flushes_waiting.pop_front());
+      void'(flushes_due.pop_front());
+      flushed_expected = r_expected[flushed_src];
     end
   endtask
 
@@ -786,13 +833,16 @@ module tb_credit_sched;
     reset_taken = !rst_n;
     active_taken = node_active;
     peer_taken = cfg_peer_enable;
-    release_taken = release_valid;
-    release_src_taken = release_src;
+    free_taken = free_valid;
+    free_src_taken = free_src;
     skip_taken = skip_valid;
     skip_src_taken = int'(skip_src);
     drop_taken = drop_valid;
     drop_src_taken = drop_src;
     drop_cause_taken = drop_cause;
+    flushed_taken = flushed_valid;
+    flushed_src_taken = int'(flushed_src);
+    flushed_expected_taken = flushed_expected;
   end
 
   always @(negedge clk) begin
@@ -805,6 +855,8 @@ module tb_credit_sched;
       if (flush_valid) begin
         r_stored[flush_src].delete();
         r_lost[flush_src].delete();
+        flushes_waiting.push_back(int'(flush_src));
+        flushes_due.push_back(cycle + rand_range(1, 4));
       end
     end else begin
       model_reset();
@@ -815,6 +867,7 @@ module tb_credit_sched;
     env_peers();
     env_reorder();
     env_drops();
+    env_flushed();
     env_status();
 
     // The CREDIT handshake is at the next edge, with the ready driven now
@@ -981,13 +1034,13 @@ module tb_credit_sched;
     for (int round = 0; round < 20; round++) begin
       limit_seen = m_limit[0];
       @(negedge clk);
-      release_valid = 2'b11;
-      release_src = {NODE_W'(0), NODE_W'(0)};
+      free_valid = 2'b11;
+      free_src = {NODE_W'(0), NODE_W'(0)};
       r_expected[0] = r_expected[0] + 2'd2;
       r_stored[0].delete(int'(r_expected[0] - 16'd1));
       r_stored[0].delete(int'(r_expected[0] - 16'd2));
       @(negedge clk);
-      release_valid = '0;
+      free_valid = '0;
       run(40);
       if (16'(m_limit[0] - limit_seen) != 16'd2)
         fail($sformatf("room of two gave %0d cells", 16'(m_limit[0] - limit_seen)));
@@ -996,12 +1049,12 @@ module tb_credit_sched;
     // One cell freed every other cycle
     for (int round = 0; round < 40; round++) begin
       @(negedge clk);
-      release_valid = 2'b01;
-      release_src = '0;
+      free_valid = 2'b01;
+      free_src = '0;
       r_stored[0].delete(int'(r_expected[0]));
       r_expected[0] = r_expected[0] + 1'b1;
       @(negedge clk);
-      release_valid = '0;
+      free_valid = '0;
     end
     run(40);
     if (16'(m_limit[0] - m_freed[0]) != WINDOW) fail("room left unused");
