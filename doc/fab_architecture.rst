@@ -415,6 +415,7 @@ and ``REP_SENT`` are not stored, because ``FREED`` equals
    ``resync_reg``        1           RESYNC wanted
    ``resync_age_reg``    2           Refresh ticks until a RESYNC may leave
    ``flush_reg``         1           Flush wanted
+   ``restart_reg``       1           INIT taken, its flush not yet reported
    ====================  ==========  ==================================================
 
 5.2 Grant pipeline
@@ -461,6 +462,11 @@ through 32-way muxes, the number is compared, and the new demand
 formed, less the grant of the same cycle to that source. ``flush_*``,
 ``sent_*`` and ``status_down_*`` are registered outputs loaded in this
 cycle, which gives the two-cycle latency of the specification.
+
+A restart ends on ``flushed_*``. The difference between the reported head
+and ``FREED`` (with the frees of that cycle) is formed once, from a 32-way
+mux, and added to the room and the demand of the source. It is zero when the
+reorder unit has reported every free before the flush.
 
 5.4 CREDIT output
 -----------------

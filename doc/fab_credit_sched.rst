@@ -95,8 +95,8 @@ peer is disabled (``PEER_ENABLE``) or the node is not active.
    ==============================  ==========================================================
    INIT, peer enabled and node     ``flush_*`` for the source, ``sent_*`` with ``FREED``,
    active, flow in any state       ``REP_SENT`` = ``FREED``, ``REP_BACKLOG`` = BACKLOG,
-                                   ``LAST_NUM`` = NUMBER, flow UP, ACK queued, a queued
-                                   RESYNC withdrawn
+                                   ``LAST_NUM`` = NUMBER, flow UP, restart started, a
+                                   queued ACK or RESYNC withdrawn
    Without INIT, flow UP, NUMBER   ``sent_*`` with SENT, ``REP_SENT`` = SENT,
    newer than ``LAST_NUM``         ``REP_BACKLOG`` = BACKLOG, ``LAST_NUM`` = NUMBER
    Without INIT, flow UP, NUMBER   Ignored
@@ -106,8 +106,13 @@ peer is disabled (``PEER_ENABLE``) or the node is not active.
    not active
    ==============================  ==========================================================
 
-``GRANTED`` and ``FREED`` are kept across an INIT, so the room does not
-change. The reorder unit keeps ``EXPECTED``, which equals ``FREED``.
+``GRANTED`` is kept across an INIT. The restart ends when the reorder unit
+reports on ``flushed_*`` that the flush of the source has taken effect, with
+its head ``EXPECTED``. ``FREED`` and ``REP_SENT`` are then set to that head,
+which moves the room and the demand by the same amount, and the ACK is
+queued. Until then every free of the source raises ``REP_SENT`` with
+``FREED``. An INIT that arrives during a restart starts it again, and only
+the flush reported after it ends the restart.
 
 9.5 Flows going down
 --------------------
@@ -173,12 +178,12 @@ transmit has not taken.
    ==========================================  ===============================
    STATUS to ``rx_flow_up``, ``flush_*``,      2
    ``sent_*`` and ``status_down_*``
-   STATUS with INIT to ``credit_msg_valid``    at least 3
-   with ACK
+   ``flushed_*`` of a restart to               at least 2
+   ``credit_msg_valid`` with ACK
    Peer disable or node inactive to            1
    ``rx_flow_up`` low
    Peer disable to the first queued flush      2
-   Release or skip to the pick that sees it    1
+   Free or skip to the pick that sees it       1
    Pick to the CREDIT with the new count       at least 3
    ==========================================  ===============================
 
@@ -189,7 +194,7 @@ The grant order is not visible at the ports and is free within sections 9.1
 to 9.3. Which source gets which grant, the sizes of single grants and the
 order of count CREDITs between sources are therefore not checked. The unit
 testbench checks the properties below against a model of its own, which
-follows the counts and flow states from the STATUS, release, skip and
+follows the counts and flow states from the STATUS, free, skip, flush and
 configuration events that it drives and from the CREDITs it sees.
 
 * Window. ``GRANTED - FREED <= WINDOW`` in every cycle, as the bound checker
@@ -206,9 +211,9 @@ configuration events that it drives and from the CREDITs it sees.
   of the configured rate.
 * Flow state and restart. ``rx_flow_up``, ``flush_*``, ``sent_*`` and
   ``status_down_*`` follow the STATUS and configuration events exactly, with
-  the latencies of section 9.7. Every INIT is answered by an ACK whose BASE
-  is ``FREED`` and whose LIMIT is at least the last LIMIT sent, and LIMIT
-  never falls.
+  the latencies of section 9.7. Every INIT is answered by an ACK, only after
+  its flush was reported, whose BASE is the reported head and whose LIMIT is
+  at least the last LIMIT sent, and LIMIT never falls.
 * Messages. Every RESYNC goes to a flow that is DOWN, two RESYNCs to one
   source are more than ``REFRESH_PERIOD`` cycles apart, and every drop of a
   DOWN flow is followed by a RESYNC within two refresh periods while the
