@@ -111,8 +111,9 @@ reports on ``flushed_*`` that the flush of the source has taken effect, with
 its head ``EXPECTED``. ``FREED`` and ``REP_SENT`` are then set to that head,
 which moves the room and the demand by the same amount, and the ACK is
 queued. Until then every free of the source raises ``REP_SENT`` with
-``FREED``. An INIT that arrives during a restart starts it again, and only
-the flush reported after it ends the restart.
+``FREED``. An INIT that arrives during a restart starts it again, with
+another flush, and the first flush reported after that INIT ends the
+restart.
 
 9.5 Flows going down
 --------------------

@@ -327,20 +327,49 @@ module ick_fab_credit_sched #(
   // ===========================================================================
   // The ACK of an INIT waits for the flush to take effect. FREED and
   // REP_SENT are then set to the head that the reorder unit reports, so the
-  // room and the demand of the source move by the same difference.
-  reg [          1:0] flushed_frees;
-  wire [  COUNT_W-1:0] flushed_freed = freed[flushed_src*COUNT_W+:COUNT_W];
-  wire                 restart_done = flushed_valid && restart_reg[flushed_src];
-  wire [  COUNT_W-1:0] restart_delta = flushed_expected - flushed_freed -
-      {{(COUNT_W - 2) {1'b0}}, flushed_frees};
+  // room and the demand of the source move by the same difference. The
+  // report is registered, and the difference is formed in the next cycle and
+  // applied in the one after, to keep the 32-way mux and the subtraction off
+  // the path to the eligibility bits.
+  reg                  flushed_valid_reg;
+  reg  [   NODE_W-1:0] flushed_src_reg;
+  reg  [  COUNT_W-1:0] flushed_expected_reg;
+  reg                  restart_apply_reg;
+  reg  [   NODE_W-1:0] restart_src_reg;
+  reg  [  COUNT_W-1:0] restart_delta_reg;
+  reg  [  COUNT_W-1:0] restart_head_reg;
+  reg  [          1:0] flushed_frees;
+
+  wire [  COUNT_W-1:0] flushed_freed = freed[flushed_src_reg*COUNT_W+:COUNT_W];
+  // A report taken with or before an INIT of its source ends no restart
+  wire                 restart_found = flushed_valid_reg && restart_reg[flushed_src_reg] &&
+      !(init_taken && (status_src_reg == flushed_src_reg));
+  wire                 restart_done = restart_apply_reg && restart_reg[restart_src_reg] &&
+      !(init_taken && (status_src_reg == restart_src_reg));
 
   always @* begin
     flushed_frees = 2'd0;
     for (lane = 0; lane < L; lane = lane + 1) begin
-      if (free_valid[lane] && (free_src[lane*NODE_W+:NODE_W] == flushed_src))
+      if (free_valid[lane] && (free_src[lane*NODE_W+:NODE_W] == flushed_src_reg))
         flushed_frees = flushed_frees + 1'b1;
     end
-    if (skip_valid && (skip_src == flushed_src)) flushed_frees = flushed_frees + 1'b1;
+    if (skip_valid && (skip_src == flushed_src_reg)) flushed_frees = flushed_frees + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flushed_valid_reg <= 1'b0;
+      restart_apply_reg <= 1'b0;
+    end else begin
+      flushed_valid_reg <= flushed_valid;
+      restart_apply_reg <= restart_found;
+    end
+    flushed_src_reg      <= flushed_src;
+    flushed_expected_reg <= flushed_expected;
+    restart_src_reg      <= flushed_src_reg;
+    restart_head_reg     <= flushed_expected_reg;
+    restart_delta_reg    <= flushed_expected_reg - flushed_freed -
+        {{(COUNT_W - 2) {1'b0}}, flushed_frees};
   end
 
   // ===========================================================================
@@ -408,7 +437,7 @@ module ick_fab_credit_sched #(
       sent_here = message_load && (message_src == source[NODE_W-1:0]);
       cleared_here = sent_here && !message_resync;
       flush_here = !init_taken && (flush_choice == source[NODE_W-1:0]);
-      restart_here = restart_done && (flushed_src == source[NODE_W-1:0]);
+      restart_here = restart_done && (restart_src_reg == source[NODE_W-1:0]);
 
       // Flow state
       up_next[source] = init_here || (up_reg[source] && !going_down);
@@ -429,8 +458,9 @@ module ick_fab_credit_sched #(
       if (restart_reg[source] && !init_here)
         demand_now = demand_now + {{(DEMAND_W - 2) {1'b0}}, frees};
       if (restart_here) begin
-        room_now = room_now + restart_delta[OCC_W-1:0];
-        demand_now = demand_now + {{(DEMAND_W - COUNT_W) {restart_delta[COUNT_W-1]}}, restart_delta};
+        room_now = room_now + restart_delta_reg[OCC_W-1:0];
+        demand_now = demand_now +
+            {{(DEMAND_W - COUNT_W) {restart_delta_reg[COUNT_W-1]}}, restart_delta_reg};
       end
       room_next[source*OCC_W+:OCC_W] = room_now;
       demand_next[source*DEMAND_W+:DEMAND_W] = demand_now;

@@ -15,9 +15,9 @@ module ick_fab_credit_sched_checker #(
     input logic [                           `ICK_FAB_LANES*NODE_W-1:0]   free_src,
     input logic                                                          skip_valid,
     input logic [                                         NODE_W-1:0]    skip_src,
-    input logic                                                          flushed_valid,
-    input logic [                                         NODE_W-1:0]    flushed_src,
-    input logic [                                        COUNT_W-1:0]    flushed_expected,
+    input logic                                                          restart_done,
+    input logic [                                         NODE_W-1:0]    restart_src_reg,
+    input logic [                                        COUNT_W-1:0]    restart_head_reg,
     input logic [                                      NUM_NODES-1:0]    restart_reg,
     input logic [                                      NUM_NODES-1:0]    rx_flow_up,
     input logic                                                          flush_valid,
@@ -90,9 +90,8 @@ module ick_fab_credit_sched_checker #(
         frees = 2'(free_valid[0] && free_src[0+:NODE_W] == NODE_W'(s)) +
             2'(free_valid[1] && free_src[NODE_W+:NODE_W] == NODE_W'(s)) +
             2'(skip_valid && skip_src == NODE_W'(s));
-        // A restart sets FREED to the head the reorder unit reports
-        if (flushed_valid && flushed_src == NODE_W'(s) && restart_reg[s])
-          freed[s] <= flushed_expected;
+        // A restart sets FREED to the head the reorder unit reported
+        if (restart_done && restart_src_reg == NODE_W'(s)) freed[s] <= restart_head_reg + COUNT_W'(frees);
         else freed[s] <= freed[s] + COUNT_W'(frees);
         if (grant_valid && stage_src_reg == NODE_W'(s))
           granted[s] <= granted[s] + COUNT_W'(grant_cells);
@@ -230,9 +229,9 @@ bind ick_fab_credit_sched ick_fab_credit_sched_checker #(
     .free_src         (free_src),
     .skip_valid       (skip_valid),
     .skip_src         (skip_src),
-    .flushed_valid    (flushed_valid),
-    .flushed_src      (flushed_src),
-    .flushed_expected (flushed_expected),
+    .restart_done     (restart_done),
+    .restart_src_reg  (restart_src_reg),
+    .restart_head_reg (restart_head_reg),
     .restart_reg      (restart_reg),
     .rx_flow_up       (rx_flow_up),
     .flush_valid      (flush_valid),

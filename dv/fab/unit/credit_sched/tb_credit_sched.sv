@@ -190,6 +190,10 @@ module tb_credit_sched;
   int            m_up_since       [NUM_NODES];
   int            m_last_same      [NUM_NODES];
   int            m_count_credits  [NUM_NODES];
+  bit            report_taken = 1'b0;
+  int            report_taken_src = 0;
+  bit            report_found = 1'b0;
+  int            report_found_src = 0;
   longint        m_granted_total  [NUM_NODES];
 
   // Inputs as driven for the coming edge and as taken at the last two edges
@@ -265,6 +269,8 @@ module tb_credit_sched;
     end
     status_taken.valid = 1'b0;
     status_stage.valid = 1'b0;
+    report_taken = 1'b0;
+    report_found = 1'b0;
   endtask
 
   function automatic int lowest_flush();
@@ -360,6 +366,7 @@ module tb_credit_sched;
   // ---------------------------------------------------------------------------
   task automatic model_step();
     int            s;
+    int            init_source;
     int            flush_choice;
     logic   [15:0] count;
 
@@ -372,9 +379,11 @@ module tb_credit_sched;
       m_restart_before[s] = m_restart[s];
     end
 
+    init_source = -1;
     if (status_stage.valid) begin
       s = status_stage.src;
       if (status_stage.init && peer_taken[s] && active_taken) begin
+        init_source = s;
         expected_flush = s;
         expected_sent_src = s;
         expected_sent_count = m_freed[s];
@@ -446,19 +455,25 @@ module tb_credit_sched;
       m_freed[s] = m_freed[s] + 1'b1;
     end
 
-    // A restart is done once its flush has taken effect: FREED is the head
-    // and the ACK is owed
-    if (flushed_taken && m_restart_before[flushed_src_taken]) begin
+    // A restart is done two cycles after its flush is reported: FREED is the
+    // head and the ACK is owed. A report taken with or before an INIT of its
+    // source ends no restart.
+    if (report_found && m_restart_before[report_found_src] && init_source != report_found_src &&
+        m_up[report_found_src]) begin
+      m_ack_owed[report_found_src] = 1'b1;
+      m_restart[report_found_src] = 1'b0;
+    end
+    report_found = report_taken && m_restart_before[report_taken_src] &&
+        init_source != report_taken_src;
+    report_found_src = report_taken_src;
+    report_taken = flushed_taken;
+    report_taken_src = flushed_src_taken;
+    if (flushed_taken) begin
       s = flushed_src_taken;
       if (flushed_expected_taken != m_freed[s])
         fail($sformatf("flushed head %0d of %0d differs from FREED %0d", flushed_expected_taken, s,
                        m_freed[s]));
-      m_freed[s] = flushed_expected_taken;
       raise_high(s, 16'(flushed_expected_taken + m_rep_backlog[s]));
-      if (m_up[s] && !(status_stage.valid && status_stage.init && status_stage.src == s)) begin
-        m_ack_owed[s] = 1'b1;
-        m_restart[s] = 1'b0;
-      end
     end
   endtask
 
