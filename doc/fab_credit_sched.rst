@@ -118,8 +118,10 @@ restart.
 9.5 Flows going down
 --------------------
 
-A flow that is UP goes DOWN in the cycle after its bit of ``PEER_ENABLE``
-is found low or ``node_active`` is found low. Its deficit is cleared, its
+The peer enables and ``node_active`` are registered on entry, and every rule
+of this section uses the registered copies. A flow that is UP goes DOWN in
+the cycle after its registered bit of ``PEER_ENABLE`` or the registered
+``node_active`` is low. Its deficit is cleared, its
 queued ACK and CREDIT are withdrawn, and a flush of its window is queued.
 ``flush_*`` carries one flush per cycle. A flush for an INIT is sent two
 cycles after the STATUS, and the queued flushes take the cycles that INITs
@@ -181,9 +183,9 @@ transmit has not taken.
    ``sent_*`` and ``status_down_*``
    ``flushed_*`` of a restart to               at least 2
    ``credit_msg_valid`` with ACK
-   Peer disable or node inactive to            1
+   Peer disable or node inactive to            2
    ``rx_flow_up`` low
-   Peer disable to the first queued flush      2
+   Peer disable to the first queued flush      3
    Free or skip to the pick that sees it       1
    Pick to the CREDIT with the new count       at least 3
    ==========================================  ===============================

@@ -107,6 +107,22 @@ module ick_fab_credit_sched #(
   // ===========================================================================
   // Configuration
   // ===========================================================================
+  // Peer enables and the node state are registered on entry, because the
+  // STATUS stage selects one of them by source on its way to the eligibility
+  // bits.
+  reg  [NUM_NODES-1:0] peer_enable_reg;
+  reg                  active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peer_enable_reg <= {NUM_NODES{1'b0}};
+      active_reg      <= 1'b0;
+    end else begin
+      peer_enable_reg <= cfg_peer_enable;
+      active_reg      <= node_active;
+    end
+  end
+
   wire [QUANTUM_W-1:0] quantum_used = (cfg_quantum < MIN_QUANTUM) ? MIN_QUANTUM : cfg_quantum;
   wire [   RATE_W-1:0] rate_used = (cfg_rate > FULL_RATE) ? FULL_RATE : cfg_rate;
 
@@ -161,7 +177,7 @@ module ick_fab_credit_sched #(
   wire [    OCC_W-1:0] status_room = room_reg[status_src_reg*OCC_W+:OCC_W];
   wire [  COUNT_W-1:0] status_last = last_number_reg[status_src_reg*COUNT_W+:COUNT_W];
   wire                 status_up = up_reg[status_src_reg];
-  wire                 status_enabled = cfg_peer_enable[status_src_reg] && node_active;
+  wire                 status_enabled = peer_enable_reg[status_src_reg] && active_reg;
   wire [  COUNT_W-1:0] number_step = status_number_reg - status_last;
   wire                 number_newer = (number_step != {COUNT_W{1'b0}}) && (number_step <= HALF_RANGE);
 
@@ -272,7 +288,7 @@ module ick_fab_credit_sched #(
   wire [NUM_NODES-1:0] message_request = ack_any ? ack_reg : resync_any ? resync_ready : mark_reg;
   wire                 message_found;
   wire [   NODE_W-1:0] message_src;
-  wire                 message_load = node_active && message_found &&
+  wire                 message_load = active_reg && message_found &&
       (!credit_valid_reg || credit_msg_ready);
   wire                 message_resync = !ack_any && resync_any;
 
@@ -433,7 +449,7 @@ module ick_fab_credit_sched #(
       granted_here = grant_here ? grant_cells : {QUANTUM_W{1'b0}};
       status_here = (init_taken || update_taken) && (status_src_reg == source[NODE_W-1:0]);
       init_here = init_taken && (status_src_reg == source[NODE_W-1:0]);
-      going_down = up_reg[source] && (!cfg_peer_enable[source] || !node_active);
+      going_down = up_reg[source] && (!peer_enable_reg[source] || !active_reg);
       sent_here = message_load && (message_src == source[NODE_W-1:0]);
       cleared_here = sent_here && !message_resync;
       flush_here = !init_taken && (flush_choice == source[NODE_W-1:0]);
@@ -492,7 +508,7 @@ module ick_fab_credit_sched #(
           (grant_here || refresh_tick || (mark_reg[source] && !cleared_here));
       ack_next[source] = up_next[source] && !init_here &&
           (restart_here || (ack_reg[source] && !sent_here));
-      resync_next[source] = !up_next[source] && node_active &&
+      resync_next[source] = !up_next[source] && active_reg &&
           (request_here || (resync_reg[source] && !(sent_here && message_resync)));
 
       // A RESYNC holds off the next for the rest of its refresh interval

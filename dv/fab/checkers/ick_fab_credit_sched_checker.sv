@@ -158,7 +158,7 @@ module ick_fab_credit_sched_checker #(
 
   a_credit_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !node_active && (!credit_msg_valid || credit_msg_ready) |=> !credit_msg_valid)
+      !node_active ##1 (!credit_msg_valid || credit_msg_ready) |=> !credit_msg_valid)
   else $error("CREDIT chosen while the node is not active");
 
   a_credit_kind :
