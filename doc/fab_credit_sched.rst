@@ -20,6 +20,7 @@ A source ``s`` is eligible for a grant when every condition below holds.
   is signed, so a backlog that has fallen below the outstanding credits
   gives a demand below zero.
 * Its room ``WINDOW - (GRANTED - FREED)`` is above zero.
+* It is not in a restart (section 9.4).
 
 Grants are made in two stages. In the pick stage one source is chosen among
 those that are eligible, have a positive deficit and are not in the grant
@@ -118,8 +119,9 @@ restart.
 9.5 Flows going down
 --------------------
 
-The peer enables and ``node_active`` are registered on entry, and every rule
-of this section uses the registered copies. A flow that is UP goes DOWN in
+The peer enables, ``node_active`` and the ``free_*`` and ``skip_*`` events
+are registered on entry, and every rule of this section uses the registered
+copies. A flow that is UP goes DOWN in
 the cycle after its registered bit of ``PEER_ENABLE`` or the registered
 ``node_active`` is low. Its deficit is cleared, its
 queued ACK and CREDIT are withdrawn, and a flush of its window is queued.
@@ -186,7 +188,7 @@ transmit has not taken.
    Peer disable or node inactive to            2
    ``rx_flow_up`` low
    Peer disable to the first queued flush      3
-   Free or skip to the pick that sees it       1
+   Free or skip to the pick that sees it       2
    Pick to the CREDIT with the new count       at least 3
    ==========================================  ===============================
 

@@ -123,6 +123,25 @@ module ick_fab_credit_sched #(
     end
   end
 
+  // Frees and skips are registered on entry too, because they reach the
+  // eligibility bits through the room
+  reg  [         L-1:0] free_valid_reg;
+  reg  [  L*NODE_W-1:0] free_src_reg;
+  reg                   skip_valid_reg;
+  reg  [    NODE_W-1:0] skip_src_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg <= {L{1'b0}};
+      skip_valid_reg <= 1'b0;
+    end else begin
+      free_valid_reg <= free_valid;
+      skip_valid_reg <= skip_valid;
+    end
+    free_src_reg <= free_src;
+    skip_src_reg <= skip_src;
+  end
+
   wire [QUANTUM_W-1:0] quantum_used = (cfg_quantum < MIN_QUANTUM) ? MIN_QUANTUM : cfg_quantum;
   wire [   RATE_W-1:0] rate_used = (cfg_rate > FULL_RATE) ? FULL_RATE : cfg_rate;
 
@@ -210,6 +229,20 @@ module ick_fab_credit_sched #(
       grant_cells : {QUANTUM_W{1'b0}};
   wire [ DEMAND_W-1:0] status_demand = {2'b00, status_backlog_reg} - {2'b00, status_outstanding} -
       {{(DEMAND_W - QUANTUM_W) {1'b0}}, status_grant};
+
+  // Grant size from the demand alone, before the room is taken into account
+  function [QUANTUM_W-1:0] size_of_demand;
+    input [DEMAND_W-1:0] demand;
+    input [QUANTUM_W-1:0] quantum;
+    begin
+      if (demand[DEMAND_W-1] || (demand == {DEMAND_W{1'b0}})) size_of_demand = {QUANTUM_W{1'b0}};
+      else if (demand < {{(DEMAND_W - QUANTUM_W) {1'b0}}, quantum})
+        size_of_demand = demand[QUANTUM_W-1:0];
+      else size_of_demand = quantum;
+    end
+  endfunction
+
+  wire [QUANTUM_W-1:0] status_size = size_of_demand(status_demand, quantum_used);
 
   // ---------------------------------------------------------------------------
   // Rate bucket
@@ -357,19 +390,19 @@ module ick_fab_credit_sched #(
   reg  [          1:0] flushed_frees;
 
   wire [  COUNT_W-1:0] flushed_freed = freed[flushed_src_reg*COUNT_W+:COUNT_W];
-  // A report taken with or before an INIT of its source ends no restart
+  // A report taken with or before an INIT of its source ends no restart. An
+  // INIT in the cycle the difference is applied keeps the restart itself.
   wire                 restart_found = flushed_valid_reg && restart_reg[flushed_src_reg] &&
       !(init_taken && (status_src_reg == flushed_src_reg));
-  wire                 restart_done = restart_apply_reg && restart_reg[restart_src_reg] &&
-      !(init_taken && (status_src_reg == restart_src_reg));
+  wire                 restart_done = restart_apply_reg && restart_reg[restart_src_reg];
 
   always @* begin
     flushed_frees = 2'd0;
     for (lane = 0; lane < L; lane = lane + 1) begin
-      if (free_valid[lane] && (free_src[lane*NODE_W+:NODE_W] == flushed_src_reg))
+      if (free_valid_reg[lane] && (free_src_reg[lane*NODE_W+:NODE_W] == flushed_src_reg))
         flushed_frees = flushed_frees + 1'b1;
     end
-    if (skip_valid && (skip_src == flushed_src_reg)) flushed_frees = flushed_frees + 1'b1;
+    if (skip_valid_reg && (skip_src_reg == flushed_src_reg)) flushed_frees = flushed_frees + 1'b1;
   end
 
   always @(posedge clk) begin
@@ -402,7 +435,11 @@ module ick_fab_credit_sched #(
   reg                 cleared_here;
   reg                 flush_here;
   reg                 restart_here;
-  reg [ DEMAND_W-1:0] demand_now;
+  reg [ DEMAND_W-1:0] demand_kept;
+  reg [ DEMAND_W-1:0] demand_restart;
+  reg [    OCC_W-1:0] room_restart;
+  reg [QUANTUM_W-1:0] size_kept;
+  reg [QUANTUM_W-1:0] size_status;
   reg [DEFICIT_W-1:0] deficit_now;
   reg [DEFICIT_W-1:0] refill_now;
   reg [  AGE_W-1:0] age_now;
@@ -435,10 +472,10 @@ module ick_fab_credit_sched #(
       // Events of this source
       frees = 2'd0;
       for (lane = 0; lane < L; lane = lane + 1) begin
-        if (free_valid[lane] && (free_src[lane*NODE_W+:NODE_W] == source[NODE_W-1:0]))
+        if (free_valid_reg[lane] && (free_src_reg[lane*NODE_W+:NODE_W] == source[NODE_W-1:0]))
           frees = frees + 1'b1;
       end
-      if (skip_valid && (skip_src == source[NODE_W-1:0])) frees = frees + 1'b1;
+      if (skip_valid_reg && (skip_src_reg == source[NODE_W-1:0])) frees = frees + 1'b1;
       request_here = status_dropped && (status_src_reg == source[NODE_W-1:0]);
       for (lane = 0; lane < L; lane = lane + 1) begin
         if (drop_valid[lane] && (drop_src[lane*NODE_W+:NODE_W] == source[NODE_W-1:0]) &&
@@ -467,19 +504,21 @@ module ick_fab_credit_sched #(
           {{(COUNT_W - QUANTUM_W) {1'b0}}, granted_here};
       room_now = room_reg[source*OCC_W+:OCC_W] - {{(OCC_W - QUANTUM_W) {1'b0}}, granted_here} +
           {{(OCC_W - 2) {1'b0}}, frees};
-      demand_now = status_here ? status_demand :
-          demand_reg[source*DEMAND_W+:DEMAND_W] - {{(DEMAND_W - QUANTUM_W) {1'b0}}, granted_here};
+      demand_kept = demand_reg[source*DEMAND_W+:DEMAND_W] -
+          {{(DEMAND_W - QUANTUM_W) {1'b0}}, granted_here};
 
-      // REP_SENT follows FREED until the restart is done
-      if (restart_reg[source] && !init_here)
-        demand_now = demand_now + {{(DEMAND_W - 2) {1'b0}}, frees};
+      // REP_SENT follows FREED until the restart is done. A source is not
+      // granted during its restart, so these sums reach only the registers.
+      demand_restart = demand_kept;
+      room_restart = room_now;
+      if (restart_reg[source]) demand_restart = demand_restart + {{(DEMAND_W - 2) {1'b0}}, frees};
       if (restart_here) begin
-        room_now = room_now + restart_delta_reg[OCC_W-1:0];
-        demand_now = demand_now +
+        room_restart = room_restart + restart_delta_reg[OCC_W-1:0];
+        demand_restart = demand_restart +
             {{(DEMAND_W - COUNT_W) {restart_delta_reg[COUNT_W-1]}}, restart_delta_reg};
       end
-      room_next[source*OCC_W+:OCC_W] = room_now;
-      demand_next[source*DEMAND_W+:DEMAND_W] = demand_now;
+      room_next[source*OCC_W+:OCC_W] = room_restart;
+      demand_next[source*DEMAND_W+:DEMAND_W] = status_here ? status_demand : demand_restart;
 
       // Deficit: a grant, a refill or a flow going down
       deficit_now = deficit_reg[source*DEFICIT_W+:DEFICIT_W];
@@ -492,13 +531,15 @@ module ick_fab_credit_sched #(
         deficit_now = positive[source] ? refill_now : deficit_now + refill_now;
       deficit_next[source*DEFICIT_W+:DEFICIT_W] = deficit_now;
 
-      // Grant size and eligibility for the next pick
-      if (demand_now[DEMAND_W-1] || (demand_now == {DEMAND_W{1'b0}})) size_now = {QUANTUM_W{1'b0}};
-      else if (demand_now < {{(DEMAND_W - QUANTUM_W) {1'b0}}, quantum_used})
-        size_now = demand_now[QUANTUM_W-1:0];
-      else size_now = quantum_used;
-      if ({{(OCC_W - QUANTUM_W) {1'b0}}, size_now} > room_now) size_now = room_now[QUANTUM_W-1:0];
-      if (!up_next[source]) size_now = {QUANTUM_W{1'b0}};
+      // Grant size and eligibility for the next pick. Both sizes are formed
+      // before the STATUS decision, which then only selects.
+      size_kept = size_of_demand(demand_kept, quantum_used);
+      if ({{(OCC_W - QUANTUM_W) {1'b0}}, size_kept} > room_now) size_kept = room_now[QUANTUM_W-1:0];
+      size_status = status_size;
+      if ({{(OCC_W - QUANTUM_W) {1'b0}}, size_status} > room_now)
+        size_status = room_now[QUANTUM_W-1:0];
+      size_now = status_here ? size_status : size_kept;
+      if (!up_next[source] || restart_next[source] || restart_here) size_now = {QUANTUM_W{1'b0}};
       size_next[source*QUANTUM_W+:QUANTUM_W] = size_now;
       eligible_next[source] = (size_now != {QUANTUM_W{1'b0}}) &&
           (cfg_weight[source*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});

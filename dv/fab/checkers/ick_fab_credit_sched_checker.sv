@@ -77,6 +77,19 @@ module ick_fab_credit_sched_checker #(
     if (bucket_next > bucket_limit) bucket_next = bucket_limit;
   end
 
+  // The unit registers the frees on entry, so they are counted a cycle late
+  logic [`ICK_FAB_LANES-1:0] free_seen;
+  logic [`ICK_FAB_LANES*NODE_W-1:0] free_seen_src;
+  logic skip_seen;
+  logic [NODE_W-1:0] skip_seen_src;
+
+  always_ff @(posedge clk) begin
+    free_seen <= rst_n ? free_valid : '0;
+    free_seen_src <= free_src;
+    skip_seen <= rst_n && skip_valid;
+    skip_seen_src <= skip_src;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < NUM_NODES; s++) begin
@@ -87,9 +100,9 @@ module ick_fab_credit_sched_checker #(
     end else begin
       for (int s = 0; s < NUM_NODES; s++) begin
         logic [1:0] frees;
-        frees = 2'(free_valid[0] && free_src[0+:NODE_W] == NODE_W'(s)) +
-            2'(free_valid[1] && free_src[NODE_W+:NODE_W] == NODE_W'(s)) +
-            2'(skip_valid && skip_src == NODE_W'(s));
+        frees = 2'(free_seen[0] && free_seen_src[0+:NODE_W] == NODE_W'(s)) +
+            2'(free_seen[1] && free_seen_src[NODE_W+:NODE_W] == NODE_W'(s)) +
+            2'(skip_seen && skip_seen_src == NODE_W'(s));
         // A restart sets FREED to the head the reorder unit reported
         if (restart_done && restart_src_reg == NODE_W'(s)) freed[s] <= restart_head_reg + COUNT_W'(frees);
         else freed[s] <= freed[s] + COUNT_W'(frees);
