@@ -421,11 +421,12 @@ and ``REP_SENT`` are not stored, because ``FREED`` equals
 5.2 Grant pipeline
 ------------------
 
-Each cycle the next value of demand, room, size and eligibility is computed
-for every source from its registers and the events of the cycle: the grant
-of the grant stage, the STATUS of the STATUS stage, up to three frees and the
-configuration. The pick of the next cycle therefore sees every event up to
-the end of the current one. The two stages are listed below.
+The peer enables, ``node_active``, the frees and the skips are registered on
+entry, like the STATUS. Each cycle the next value of demand, room, size and
+eligibility is computed for every source from its registers and the events
+held in those entry registers: the grant of the grant stage, the STATUS of
+the STATUS stage and up to three frees. The pick of the next cycle therefore
+sees every event that has reached the unit. The two stages are listed below.
 
 .. table:: Grant stages
 
@@ -443,9 +444,11 @@ the end of the current one. The two stages are listed below.
 
 The grant path starts at the grant-stage source register, runs through the
 size mux, the minimum with the bucket, the demand subtraction of every
-source and its minimum with quantum and room, and ends at ``size_reg``. The
-STATUS path of section 5.3 ends at the same registers and is the longer of
-the two.
+source and its minimum with quantum and room, and ends at ``size_reg`` and
+``eligible_reg``. The STATUS path of section 5.3 ends at the same registers.
+Its size is formed once from the new demand and then limited by the room of
+each source, so the STATUS decision only selects between two sizes at the
+end.
 
 The refill of the deficits happens in a cycle with no grant stage, so a
 deficit never takes a grant and a refill together. The products
@@ -463,10 +466,13 @@ formed, less the grant of the same cycle to that source. ``flush_*``,
 ``sent_*`` and ``status_down_*`` are registered outputs loaded in this
 cycle, which gives the two-cycle latency of the specification.
 
-A restart ends on ``flushed_*``. The difference between the reported head
-and ``FREED`` (with the frees of that cycle) is formed once, from a 32-way
-mux, and added to the room and the demand of the source. It is zero when the
-reorder unit has reported every free before the flush.
+A restart ends on ``flushed_*``, which is registered on entry. In the next
+cycle the difference between the reported head and ``FREED`` (with the frees
+of that cycle) is formed once, from a 32-way mux, and in the cycle after it
+is added to the room and the demand of the source. It is zero when the
+reorder unit has reported every free before the flush. The source is not
+eligible while its restart runs, so these additions feed only the registers
+and stay off the path to ``eligible_reg``.
 
 5.4 CREDIT output
 -----------------
@@ -491,17 +497,19 @@ figures are listed below.
    ==============================  ==============================
    Figure                          Value
    ==============================  ==============================
-   Cells                           21,517
-   Flip-flops                      3,641
-   Area                            2,915 um2
+   Cells                           26,454
+   Flip-flops                      3,768
+   Area                            3,517 um2
    Worst slack, layout estimate    6 ps
-   Worst slack, ideal clock        50 ps
-   Worst path                      ``cfg_peer_enable`` and the
-                                   STATUS stage to ``eligible_reg``
+   Worst slack, ideal clock        31 ps
+   Worst path                      ``stage_src_reg`` and
+                                   ``status_src_reg`` to
+                                   ``eligible_reg``
    ==============================  ==============================
 
 Synthesis trades the spare time of a loose clock for area, so the small slack
-is not a limit. A build for speed would leave about 1 ns.
+is not a limit. By its own estimate a build for speed would leave about
+1.1 ns.
 
 6. Registers
 ============
