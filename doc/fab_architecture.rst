@@ -389,7 +389,132 @@ errors, the node going inactive, reset in mid-traffic, and 2, 3 and 8 links.
 5. Credit scheduler
 ===================
 
-``ick_fab_credit_sched`` makes at most one grant per cycle.
+``ick_fab_credit_sched`` keeps every per-source count in flops and makes at
+most one grant per cycle in two stages. Demand, room and the next grant size
+are not computed from the counts when a source is picked. They are kept per
+source and moved by increments, so the pick reads only registered bits.
+
+5.1 Per-source state
+--------------------
+
+The registers below are held for each of the ``NUM_NODES`` sources. ``FREED``
+and ``REP_SENT`` are not stored, because ``FREED`` equals
+``GRANTED + room - WINDOW`` and ``REP_SENT`` appears only in the demand.
+
+.. table:: Per-source registers
+
+   ====================  ==========  ==================================================
+   Register              Bits        Content
+   ====================  ==========  ==================================================
+   ``up_reg``            1           Receiver flow UP
+   ``granted_reg``       16          ``GRANTED``
+   ``room_reg``          OCC_W       ``WINDOW - (GRANTED - FREED)``
+   ``demand_reg``        17, signed  ``REP_BACKLOG - (GRANTED - REP_SENT)``
+   ``last_number_reg``   16          ``LAST_NUM``
+   ``deficit_reg``       17, signed  Deficit
+   ``refill_reg``        16          ``WEIGHT x QUANTUM``
+   ``size_reg``          8           ``min(QUANTUM, demand, room)`` when UP, else 0
+   ``eligible_reg``      1           Eligible for a pick
+   ``mark_reg``          1           Count CREDIT wanted
+   ``ack_reg``           1           ACK wanted
+   ``resync_reg``        1           RESYNC wanted
+   ``resync_age_reg``    2           Refresh ticks until a RESYNC may leave
+   ``flush_reg``         1           Flush wanted
+   ``restart_reg``       1           INIT taken, its flush not yet reported
+   ====================  ==========  ==================================================
+
+5.2 Grant pipeline
+------------------
+
+The peer enables, ``node_active``, the frees and the skips are registered on
+entry, like the STATUS. Each cycle the next value of demand, room, size and
+eligibility is computed for every source from its registers and the events
+held in those entry registers: the grant of the grant stage, the STATUS of
+the STATUS stage and up to three frees. The pick of the next cycle therefore
+sees every event that has reached the unit. The two stages are listed below.
+
+.. table:: Grant stages
+
+   =========  ================================================================
+   Stage      Work
+   =========  ================================================================
+   Pick       Candidates are ``eligible_reg``, a positive deficit and not the
+              source in the grant stage, with at least one cell in the bucket.
+              A round-robin pick registers the source.
+   Grant      ``g = min(size_reg[s], tokens / 256)`` from a 32-way mux and one
+              compare. ``g`` is subtracted from the deficit, demand, room and
+              bucket and added to ``GRANTED`` of the source, and its count
+              CREDIT is marked.
+   =========  ================================================================
+
+The grant path starts at the grant-stage source register, runs through the
+size mux, the minimum with the bucket, the demand subtraction of every
+source and its minimum with quantum and room, and ends at ``size_reg`` and
+``eligible_reg``. The STATUS path of section 5.3 ends at the same registers.
+Its size is formed once from the new demand and then limited by the room of
+each source, so the STATUS decision only selects between two sizes at the
+end.
+
+The refill of the deficits happens in a cycle with no grant stage, so a
+deficit never takes a grant and a refill together. The products
+``WEIGHT x QUANTUM`` come from one 8 x 8 multiplier that visits one source
+per cycle.
+
+5.3 STATUS stage
+----------------
+
+``status_in_*`` is registered on entry and handled in the next cycle. The
+source's ``granted_reg``, ``room_reg`` and ``last_number_reg`` are read
+through 32-way muxes, the number is compared, and the new demand
+``BACKLOG + SENT - GRANTED`` (``BACKLOG - (WINDOW - room)`` for an INIT) is
+formed, less the grant of the same cycle to that source. ``flush_*``,
+``sent_*`` and ``status_down_*`` are registered outputs loaded in this
+cycle, which gives the two-cycle latency of the specification.
+
+A restart ends on ``flushed_*``, which is registered on entry. In the next
+cycle the difference between the reported head and ``FREED`` (with the frees
+of that cycle) is formed once, from a 32-way mux, and in the cycle after it
+is added to the room and the demand of the source. It is zero when the
+reorder unit has reported every free before the flush. The source is not
+eligible while its restart runs, so these additions feed only the registers
+and stay off the path to ``eligible_reg``.
+
+5.4 CREDIT output
+-----------------
+
+The CREDIT output register is loaded when it is empty or taken. The request
+vector is ``ack_reg`` when any ACK is wanted, otherwise the RESYNCs whose age
+has run out, otherwise ``mark_reg``, and one round-robin pointer serves
+whichever vector is used. ``FREED`` of every source is formed from its
+``granted_reg`` and ``room_reg`` in parallel with the pick, because an adder
+after the 32-way mux left too little of the cycle. Flushes wanted by a peer
+disable are served lowest source first in the cycles that the STATUS stage
+leaves free.
+
+5.5 Synthesis
+-------------
+
+The unit alone at product size meets 400 MHz on the ASAP7 slow corner. Its
+figures are listed below.
+
+.. table:: Credit scheduler synthesis
+
+   ==============================  ==============================
+   Figure                          Value
+   ==============================  ==============================
+   Cells                           26,454
+   Flip-flops                      3,768
+   Area                            3,517 um2
+   Worst slack, layout estimate    6 ps
+   Worst slack, ideal clock        31 ps
+   Worst path                      ``stage_src_reg`` and
+                                   ``status_src_reg`` to
+                                   ``eligible_reg``
+   ==============================  ==============================
+
+Synthesis trades the spare time of a loose clock for area, so the small slack
+is not a limit. By its own estimate a build for speed would leave about
+1.1 ns.
 
 6. Registers
 ============
