@@ -83,6 +83,51 @@ The transmit path is ``ick_fab_tx_flow`` followed by ``ick_fab_link_tx``.
 
 The receive path is ``ick_fab_link_rx`` followed by ``ick_fab_reorder``.
 
+4.2 Reorder
+-----------
+
+The reorder unit is built from three modules. Its pipeline, forwarding paths
+and same-cycle outcomes are given in the Interface Specification, section
+Reorder pipeline.
+
+.. table:: Reorder modules
+
+   ======================  ===============================  ====================================
+   Module                  File                             Contents
+   ======================  ===============================  ====================================
+   ick_fab_reorder         ``rtl/fab/ick_fab_reorder.v``    Classification, window state, head
+                                                            bits, release choice, loss timer,
+                                                            events
+   ick_fab_reorder_bank    ``rtl/fab/ick_fab_reorder_bank.v``  One slot RAM bank behind
+                                                            ``ick_ram_1r1w`` with its four-entry
+                                                            write stash and forward lookup
+   ick_fab_reorder_out     ``rtl/fab/ick_fab_reorder_out.v``   Output queue of four cell pairs and
+                                                            the two receive lanes
+   ======================  ===============================  ====================================
+
+The state of the unit at product size is listed below.
+
+.. table:: Reorder storage at product size
+
+   ==========================  ==================  ==============================================
+   Storage                     Size                Kind
+   ==========================  ==================  ==============================================
+   Occupancy maps              32 x 256 bits       Flops
+   Expected, known, mark       3 x 32 x 16 bits    Flops
+   Stored counts               32 x 9 bits         Flops
+   Loss timers                 32 x 18 bits        Flops (armed, expired, arm time)
+   Head bits                   32 x 4 bits         Flops
+   Slot RAM                    4 x 2,048 x 33      ``ick_ram_1r1w``, one per bank
+   Stashes                     4 x 4 x 44 bits     Flops
+   Output queue                4 x 76 bits         Flops
+   ==========================  ==================  ==============================================
+
+The head bits are read from each map turned to its ``expected``, four bits
+per source, so no search over a map is made. The release choice is two
+round-robin picks over 32 registered bits. The known-sent boundary is the
+deepest path: the source of a flush or an arrival selects ``expected`` or
+``known`` and three 16-bit comparisons follow.
+
 5. Credit scheduler
 ===================
 

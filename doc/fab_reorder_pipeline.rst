@@ -151,6 +151,10 @@ earlier than ``a + 1``.
 ``arrival_ready`` is registered. It is high in a cycle only when every stash
 will hold at most two entries at the start of that cycle, so the two arrivals
 of that cycle can never overflow a stash. The stash never drops a cell.
+Each bank writes one entry per cycle, twice the average load of two arrivals
+spread over four banks. Arrivals that keep to one bank for many cycles, such
+as two flows sent in step with equal numbers, fill its stash and hold
+``arrival_ready`` low for part of the time.
 
 Forwarding covers the two cases in which the RAM cannot return a stored cell.
 A cell whose write is still in the stash is read from the stash, and so is a
@@ -174,6 +178,11 @@ reported sent count, each only when the new value is newer. Every number
 older than ``known`` is known to have been sent, because a later cell is or
 was stored or the sender has reported it sent. A 16-bit free-running counter
 ``now`` gives the time.
+
+A sent count given in the cycle of a flush is taken after the flush. The
+credit scheduler must therefore give no sent count of the old flow in the
+flush cycle or later, because such a count would arm the timer with a mark
+that the new flow never reaches.
 
 Stage T updates the timer of every source in every cycle, in this order:
 
@@ -238,6 +247,8 @@ they share the banks, the output queue and the single skip per cycle.
                                            needs it missing.
    A sent count and any other event        ``known`` takes the newest of its value, the stored arrivals
                                            and the sent count.
+   A sent count and a flush                ``known`` is set to ``expected`` first, then moved by the
+                                           sent count and the stored arrivals.
    ======================================  ============================================================
 
 With credits obeyed, an arrival of source ``S`` has ``seq`` older than
@@ -264,3 +275,74 @@ Every handshake gives one ``release_*`` event in the next cycle. With the
 lanes always ready, a cell that arrives in sequence order, with no other cell
 waiting, is on its lane in cycle ``a + 5`` (A, H, P, R, D, then the output
 queue).
+
+8. Pipeline model
+=================
+
+The stages of this section are modelled cycle by cycle in Murphi
+(``formal/fab/ick_fab_reorder_pipeline.m``) and checked with Rumur. One rule is
+one clock cycle of the unit: it takes up to two arrivals and the lane readies
+as parameters and applies stages A, K, P, R, D, O, H, T, W and F in the order
+given here. Further rules, between cycles, stand for the credit scheduler (a
+flush with a restart, a flow going down, a sent count) and for a loss timer
+that expires at any time after arming, which covers every timeout value. The
+model sizes are listed below.
+
+.. table:: Model sizes
+
+   ==========================  ========  =======================================
+   Size                        Model     Unit at product size
+   ==========================  ========  =======================================
+   Sources                     2         32
+   Window                      4         256
+   Sequence numbers            mod 16    mod 2^16
+   Banks                       4         4
+   Stash entries per bank      2         4
+   Output queue pairs          2         4
+   Flushes per run             1         any
+   ==========================  ========  =======================================
+
+A cell carries its own number as payload, so a wrong slot, a RAM word read
+while it is written, or a missing forward is seen as a wrong payload. The
+model checks that every cell leaves in order and once (the cells of a source
+stand oldest first from the lanes back to the pick register, all older than
+``expected``), that the payload read is the cell's own, that no skip takes a
+stored cell and no release a free one, that the stored count matches the
+map, that every held slot is within the credits, that no arrival within the
+credits is OUT_OF_WINDOW, that no stash overflows, and that no bank is read
+twice in a cycle. A liveness property states that from every state the unit
+can drain.
+
+Numbers of each source are moved back by a multiple of the window whenever
+``freed`` passes one, which changes no outcome and keeps the state space
+small. Repeated and stale arrivals are left out of the model, because stage A
+drops them without a change of state. The sent count and flow-down rules are
+switched off in the runs below (``SENT_COUNTS`` and ``FLOW_DOWN``), so
+``known`` moves by stored arrivals only and every flush comes with a restart.
+
+The findings and decisions of the model are listed below.
+
+.. table:: Model findings
+
+   ====  ==========================================================  ==========================================
+   Id    Finding                                                     Decision
+   ====  ==========================================================  ==========================================
+   M1    A sent count of the old flow that reaches the unit in the   The flush cycle takes the sent count after
+         flush cycle moves ``known`` past ``expected`` of the new    the flush, and the credit scheduler gives
+         flow, and the timer later skips a number that the new       no sent count of the old flow in the flush
+         flow never sent.                                            cycle or later (section 5).
+   M2    Skips free credits at once while the cells chosen before    Numbers are kept modulo 16 rather than 8,
+         them are still in the output queue, so numbers in flight    twice the window plus the cells in the
+         span up to twice the window.                                pipeline, so that ``newer`` stays exact.
+   ====  ==========================================================  ==========================================
+
+The runs are listed below. They were made on a shared machine with a load of
+about 50 on 8 cores.
+
+.. table:: Model runs
+
+   ===========================  ============  ============  ==============================
+   Configuration                States        Time          Result
+   ===========================  ============  ============  ==============================
+   RUNS_PLACEHOLDER
+   ===========================  ============  ============  ==============================

@@ -158,6 +158,7 @@ module tb_fab_reorder #(
   int               lane0_cycles = 0;
   int               skip_delay_max = 0;
   int               skip_delay_min = 1 << 30;
+  int               skipped_at     [NUM_NODES][int];
 
   function automatic void fail(string text);
     errors++;
@@ -303,6 +304,13 @@ module tb_fab_reorder #(
       return;
     end
     if (eop !== eop_of[source][number]) fail($sformatf("source %0d number %0d: end-of-packet mark wrong", source, number));
+    // A stored cell behind a skipped head is chosen in the cycle after the
+    // skip, so it reaches its lane three cycles after the skip event
+    if (check_timing_upper && skipped_at[source].exists(number - 1)
+        && known_at[source].exists(number - 1) && cycle - skipped_at[source][number - 1] > 3) begin
+      fail($sformatf("source %0d number %0d left %0d cycles after the skip before it", source, number,
+                     cycle - skipped_at[source][number - 1]));
+    end
     fate[source][number] = DELIVERED;
     last_out[source] = number;
     delivered[source]++;
@@ -330,6 +338,7 @@ module tb_fab_reorder #(
       if (waited < skip_delay_min) skip_delay_min = waited;
     end
     fate[source][number] = (fate[source][number] == FLUSH_PENDING) ? FLUSHED : SKIPPED;
+    skipped_at[source][number] = cycle;
     skip_scan[source] = number + 1;
     if (number >= base[source]) base[source] = number + 1;
     skips[source]++;
