@@ -2,20 +2,25 @@
 # ick_fab_reorder.sby : reorder unit order and window proof
 # =============================================================================
 # Two sources and a window of 4. The prove task is unbounded; the bmc task
-# checks the same properties to a depth of 12 cycles.
+# checks the same properties to a depth of 12 cycles, and the covers task
+# shows that deliveries on both lanes and a dropped repeat are reached.
 
 [tasks]
 prove
 bmc
+covers
 
 [options]
 prove: mode prove
 bmc: mode bmc
 bmc: depth 12
+covers: mode cover
+covers: depth 12
 
 [engines]
 prove: abc pdr
 bmc: abc bmc3
+covers: smtbmc yices
 
 [script]
 read_slang -I . ick_ram_1r1w.v ick_fab_reorder_bank.v ick_fab_reorder_out.v ick_fab_reorder.v ick_fab_reorder_formal.sv --top ick_fab_reorder_formal
@@ -25,6 +30,7 @@ proc
 # Let it return any value, so a missing forward fails the proof.
 setundef -anyseq
 prep -flatten -top ick_fab_reorder_formal
+~covers: chformal -remove -cover
 memory_map
 # Memory words start with any value
 setundef -anyseq

@@ -212,4 +212,11 @@ module ick_fab_reorder_formal (
   a_no_skip :
   assert property (@(posedge clk) !checking || !skip_valid);
 
+  // The traces reach deliveries on both lanes and a dropped repeat
+  c_both_lanes :
+  cover property (@(posedge clk) checking && handshake == 2'b11);
+
+  c_duplicate :
+  cover property (@(posedge clk) checking && drop_valid[0] && drop_cause[0+:DROP_W] == `ICK_FAB_DROP_DUPLICATE);
+
 endmodule
