@@ -1,0 +1,167 @@
+// =============================================================================
+// tb_top.sv : ick_fab testbench top level
+// =============================================================================
+
+module tb_top;
+  import ick_fab_tb_pkg::*;
+
+  parameter int NUM_DUTS = 1;
+  parameter int WINDOW   = 256;
+
+  // ---------------------------------------------------------------------------
+  // Clocks
+  // ---------------------------------------------------------------------------
+  logic clk  = 1'b0;
+  logic pclk = 1'b0;
+
+  always #1.25 clk  = ~clk;
+  always #4.85 pclk = ~pclk;
+
+  virtual ick_fab_if vifs_by_index [NUM_DUTS];
+
+  // ---------------------------------------------------------------------------
+  // Blocks under test
+  // ---------------------------------------------------------------------------
+  for (genvar i = 0; i < NUM_DUTS; i++) begin : g_node
+    ick_fab_if vif (
+        .clk (clk),
+        .pclk(pclk)
+    );
+
+`ifndef ICK_FAB_NO_DUT
+    ick_fab #(
+        .NUM_NODES(NN),
+        .NUM_LINKS(NL),
+        .WINDOW   (WINDOW),
+        .DATA_W   (32)
+    ) dut (
+        .clk            (clk),
+        .rst_n          (vif.rst_n),
+        .pclk           (pclk),
+        .presetn        (vif.presetn),
+        .s_tx_valid     (vif.tx_valid),
+        .s_tx_ready     (vif.tx_ready),
+        .s_tx_dest      (vif.tx_dest),
+        .s_tx_eop       (vif.tx_eop),
+        .s_tx_data      (vif.tx_data),
+        .m_credit       (vif.credit),
+        .m_dest_up      (vif.dest_up),
+        .s_backlog_valid(vif.backlog_valid),
+        .s_backlog_dest (vif.backlog_dest),
+        .s_backlog_cells(vif.backlog_cells),
+        .m_link_valid   (vif.out_valid),
+        .m_link_ready   (vif.out_ready),
+        .m_link_word    (vif.out_word),
+        .link_up        (vif.link_up),
+        .s_link_valid   (vif.in_valid),
+        .s_link_ready   (vif.in_ready),
+        .s_link_word    (vif.in_word),
+        .s_link_error   (vif.in_error),
+        .m_rx_valid     (vif.rx_valid),
+        .m_rx_ready     (vif.rx_ready),
+        .m_rx_src       (vif.rx_src),
+        .m_rx_eop       (vif.rx_eop),
+        .m_rx_data      (vif.rx_data),
+        .s_apb_psel     (vif.psel),
+        .s_apb_penable  (vif.penable),
+        .s_apb_pwrite   (vif.pwrite),
+        .s_apb_paddr    (vif.paddr),
+        .s_apb_pwdata   (vif.pwdata),
+        .s_apb_pstrb    (vif.pstrb),
+        .s_apb_pprot    (vif.pprot),
+        .s_apb_prdata   (vif.prdata),
+        .s_apb_pready   (vif.pready),
+        .s_apb_pslverr  (vif.pslverr)
+    );
+`else
+    // Environment self-test build: the ports stay idle
+    assign vif.tx_ready  = '0;
+    assign vif.credit    = '0;
+    assign vif.dest_up   = '0;
+    assign vif.out_valid = '0;
+    assign vif.out_word  = '0;
+    assign vif.in_ready  = '0;
+    assign vif.rx_valid  = '0;
+    assign vif.rx_src    = '0;
+    assign vif.rx_eop    = '0;
+    assign vif.rx_data   = '0;
+    assign vif.prdata    = '0;
+    assign vif.pready    = 1'b1;
+    assign vif.pslverr   = 1'b0;
+`endif
+
+    initial vifs_by_index[i] = vif;
+  end
+
+`ifndef ICK_FAB_NO_DUT
+  bind ick_fab ick_fab_checker #(
+      .NUM_NODES(NUM_NODES),
+      .NUM_LINKS(NUM_LINKS),
+      .WINDOW   (WINDOW),
+      .DATA_W   (DATA_W)
+  ) u_checker (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pclk           (pclk),
+      .presetn        (presetn),
+      .cfg_node_id    (cfg_node_id),
+      .node_active    (node_active_reg),
+      .s_tx_valid     (s_tx_valid),
+      .s_tx_ready     (s_tx_ready),
+      .s_tx_dest      (s_tx_dest),
+      .s_tx_eop       (s_tx_eop),
+      .s_tx_data      (s_tx_data),
+      .m_credit       (m_credit),
+      .m_dest_up      (m_dest_up),
+      .s_backlog_valid(s_backlog_valid),
+      .m_link_valid   (m_link_valid),
+      .m_link_ready   (m_link_ready),
+      .m_link_word    (m_link_word),
+      .link_up        (link_up),
+      .s_link_valid   (s_link_valid),
+      .s_link_ready   (s_link_ready),
+      .s_link_word    (s_link_word),
+      .s_link_error   (s_link_error),
+      .m_rx_valid     (m_rx_valid),
+      .m_rx_ready     (m_rx_ready),
+      .m_rx_src       (m_rx_src),
+      .m_rx_eop       (m_rx_eop),
+      .m_rx_data      (m_rx_data),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_pslverr  (s_apb_pslverr)
+  );
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Test selection and watchdog
+  // ---------------------------------------------------------------------------
+  fab_env   env;
+  fab_tests tests;
+
+  initial begin
+    string name;
+    int node;
+    if (!$value$plusargs("TEST=%s", name)) name = "fab_smoke";
+    if (!$value$plusargs("NODE=%d", node)) node = 0;
+    #0;
+    env = new(WINDOW);
+    for (int i = 0; i < NUM_DUTS; i++) void'(env.add_dut(vifs_by_index[i], (node + i) % NN));
+    tests = new(env);
+    tests.run(name);
+    $finish;
+  end
+
+  initial begin
+    longint limit;
+    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 200000;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog: test ran %0d cycles", limit);
+  end
+
+endmodule
