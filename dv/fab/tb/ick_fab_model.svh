@@ -33,8 +33,6 @@ class fab_model;
   bit            check_latency;
   bit            check_tx_latency;
   int            expire_after;
-  int            presented   [NN];
-  int            freed_slack;
 
   // sender side, per destination
   int            tx_state    [NN];
@@ -99,8 +97,6 @@ class fab_model;
     check_latency    = 0;
     check_tx_latency = 1;
     expire_after     = 6;
-    if (!$value$plusargs("FREED_SLACK=%d", freed_slack)) freed_slack = 0;
-    foreach (presented[s]) presented[s] = 0;
     reset();
     foreach (words_out[i]) words_out[i] = 0;
     credit_msgs = 0;
@@ -396,7 +392,7 @@ class fab_model;
     if (!rx_up[s]) fail(name, $sformatf("CREDIT to %0d while its receiver flow is down: %s", s, msg_text(m)));
     if (rx_limit_seen[s] && newer(rx_limit[s], m.limit) && in_turn)
       fail(name, $sformatf("CREDIT to %0d: limit %0d older than %0d", s, m.limit, rx_limit[s]));
-    reach = add16(sb.reachable_head(s, cfg.node_id, rx_head[s]), presented[s] + freed_slack);
+    reach = sb.reachable_head(s, cfg.node_id, rx_head[s]);
     if (diff16(m.limit, reach) > cfg.window && diff16(m.limit, reach) <= 32768)
       fail(name, $sformatf("CREDIT to %0d: limit %0d is more than the window past the head (at most %0d)",
                            s, m.limit, reach));
@@ -447,6 +443,7 @@ class fab_model;
       T_STATUS: begin
         if (!cfg.peer_enable[m.src]) return;
         if (m.init) begin
+          sb.flush(m.src, cfg.node_id);
           rx_up[m.src] = 1;
           rx_status[m.src].delete();
           status_taken(m);
@@ -553,8 +550,6 @@ endclass
 function void fab_port::sample();
   bit [31:0] up = vif.dest_up;
   in_reset = !vif.rst_n;
-  foreach (model.presented[s]) model.presented[s] = 0;
-  for (int l = 0; l < LANES; l++) if (vif.rx_valid[l]) model.presented[int'(vif.rx_src[l])]++;
 
   // transmit lanes
   tx_cycles++;

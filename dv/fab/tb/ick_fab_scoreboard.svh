@@ -130,12 +130,16 @@ class fab_scoreboard;
     end
   endfunction
 
-  // Highest head the receiver can have reached: the next number after the
-  // last delivered one, past every following cell that was lost or flushed
+  // Highest count the receiver can have freed: the next number after the
+  // last delivered cell, past every following cell that has arrived (it may
+  // have left its window for a lane) or was lost or flushed. Flushed cells
+  // of an old flow share numbers with the new one and are passed over.
   function int reachable_head(int src, int dst, int head);
     for (int i = 0; i < pending[src][dst].size(); i++) begin
+      if (newer(head, pending[src][dst][i].seq)) continue;
       if (pending[src][dst][i].seq != head) break;
-      if (!lost_set.exists(pending[src][dst][i].data) && !pending[src][dst][i].flushable) break;
+      if (!lost_set.exists(pending[src][dst][i].data) && !pending[src][dst][i].flushable &&
+          !arrived.exists(pending[src][dst][i].data)) break;
       head = add16(head, 1);
     end
     return head;

@@ -1,0 +1,253 @@
+================================================
+Ickworth Cell-Fabric Interface Verification Plan
+================================================
+
+1. Verification environment
+===========================
+
+The cell-fabric interface ``ick_fab`` is verified at its ports by one
+class-based SystemVerilog testbench in ``dv/fab/tb/``, with the bound checker
+``dv/fab/checkers/ick_fab_checker.sv``. One block is the node under test (node
+0 unless ``+NODE`` gives another number), and the testbench plays every other
+node through a fabric model. The system test connects four blocks through the
+same fabric model instead. Every expected value comes from the reference
+model, the peer nodes or the Ickworth Cell-Fabric Interface Specification,
+never from the RTL.
+
+The testbench is built from the parts below.
+
+.. table:: Testbench parts
+
+   ===================  ========================  ======================================================
+   Part                 File                      Function
+   ===================  ========================  ======================================================
+   Top level            tb_top.sv                 Clocks, one to four blocks, bound checker, watchdog
+   Interface            ick_fab_if.sv             Pins of one block at the product widths
+   Scoreboard           ick_fab_scoreboard.svh    End-to-end order, delivery and loss of every flow
+   Fabric model         ick_fab_fabric.svh        Planes with delay, loss, check errors, repeated
+                                                  control messages, link down and directed faults
+   Peer nodes           ick_fab_node.svh          Behavioural nodes: sender and receiver of every flow,
+                                                  credit scheduler, loss timing, upstream queues
+   Port agents          ick_fab_agents.svh,       Upstream scheduler with credit counters and backlog
+                        ick_fab_env.svh           reports, consumer, link layer, APB4 master
+   Reference model      ick_fab_model.svh         Predicts and checks every output of one block
+   Environment          ick_fab_env.svh           Cycle loop, set-up, resets, drain, counter checks
+   Tests                ick_fab_tests.svh         Tests selected by ``+TEST``
+   Bound checker        ick_fab_checker.sv        Reset, handshakes, link words, credit invariant, APB
+   ===================  ========================  ======================================================
+
+The peer nodes are a second implementation of the specification, written
+from it alone. A peer receives the block's cells, restores their order in its
+own windows and grants the block its credits, and it sends cells, STATUS and
+CREDIT messages to the block under the same rules. The block is therefore
+checked twice: by the reference model at its ports, and by working with nodes
+that follow the protocol.
+
+A test passes when the simulator exits with 0 and prints ``TEST PASSED``,
+which it does only with no model, scoreboard, checker or test error. Every
+test also builds under Verilator, which takes line and branch coverage
+through ``make coverage``. The environment self-test ``fab_env_selftest``
+runs the fabric model and four peer nodes alone, so it checks the
+environment without the block.
+
+2. Stimulus
+===========
+
+Each cycle the environment samples every port of each block at the rising
+edge, hands every handshake to the fabric model, the scoreboard and the
+reference model, steps the peers, and then drives the block's inputs for the
+next cycle. Random choices are drawn with ``$urandom`` on the seeded thread.
+
+The fabric model delivers a word sent on link ``k`` to link ``k`` of its
+destination after a delay drawn per word (20 to 80 cycles unless a test sets
+other bounds), so the words of one flow overtake each other. A receiving link
+takes one word per cycle. The model can lose a word, deliver a DATA cell with
+its check error set, repeat a control message with a delay of its own, take a
+link down (losing what is in flight on it) and apply directed faults that
+drop or delay chosen messages by type, flow, sequence number and flag.
+
+The upstream of a block holds a queue and a credit counter per destination.
+It counts one credit per ``m_credit`` pulse, discards its credits when
+``m_dest_up`` falls, and presents a cell only with a credit, holding it until
+it is taken. Its sources are Bernoulli, saturating, bursty on/off and hot-spot
+per destination, and it reports every change of a queue's depth on
+``s_backlog_*``, one destination per cycle. The consumer applies random or
+full backpressure on ``m_rx_ready``. A test can script cells on both lanes in
+one cycle, with or without credits.
+
+3. Checks
+=========
+
+3.1 Scoreboard
+--------------
+
+Every DATA word is entered in its flow when it leaves a sender on a link. A
+cell that leaves a receiver must be its flow's oldest outstanding cell, or
+every older one must have been lost by the fabric, or dropped by a restart or
+reset that the test made. This checks order, delivery once, and that a cell is
+missing only when the fabric lost it. At the end of a test every cell that was
+not lost must have been delivered, and ``RX_LOST`` of each flow must equal the
+number of its cells that the fabric lost. The payload of each cell names its
+source, destination and index in the flow.
+
+3.2 Reference model
+-------------------
+
+The reference model follows both sides of every flow of one block from its
+ports. The checks it makes are listed below.
+
+.. table:: Reference model checks
+
+   ==============================  ==============================================================  ========
+   Output                          Check                                                           Section
+   ==============================  ==============================================================  ========
+   DATA on a link                  Taken on a lane, flow up, numbers consecutive from the ACK's    7.1, 7.4
+                                   BASE in lane order, within the limit, on a link at most 4
+                                   cycles after the handshake
+   Dropped transmit cell           Only without a credit or with the flow down; a cell with a      7.1
+                                   credit to a flow up for the whole time is always sent
+   ``m_credit``                    Only while up; pulses never pass the limit received; all owed   4.3, 7.2
+                                   pulses given once traffic stops; first pulse of a raise at
+                                   most 6 cycles after the CREDIT
+   ``m_dest_up``                   Rises only in WAIT, from the quiet time to 16 cycles after      6.1
+                                   the ACK
+   STATUS                          Numbers consecutive per destination, INIT only while not up,    7.3
+                                   without INIT only after an ACK, sent count and backlog equal
+                                   to recent values
+   CREDIT                          Limit never older, at most ``WINDOW`` past the highest count    6.2, 9
+                                   the receiver can have freed, within the reported backlog and
+                                   the rate; ACK base at the head; RESYNC at most once per
+                                   refresh period
+   Receive lanes                   Through the scoreboard; an in-order cell leaves at most 8       8.4
+                                   cycles after its link handshake
+   Counters                        Each read lies between the model's counts at the start and      11.4
+                                   the end of the APB transfer; exact once traffic has stopped
+   ==============================  ==============================================================  ========
+
+Link backpressure lets a word held on one link leave after a later word on
+another, so STATUS numbers may arrive out of turn for a short time and CREDIT
+limits are compared in the order the words were first presented.
+
+3.3 Bound checker
+-----------------
+
+The checker is bound to every ``ick_fab`` instance in every test. Its
+assertions are listed below.
+
+.. table:: Checker assertions
+
+   ==========================  ===================================================================
+   Assertion                   Rule
+   ==========================  ===================================================================
+   a_quiet_in_reset            No ready, valid, credit or destination-up output after an edge with
+                               ``rst_n`` low
+   a_known_after_reset         Control outputs are never unknown out of reset
+   a_rx_hold                   A presented receive cell is held unchanged until taken
+   a_tx_hold, a_in_hold        The testbench holds its own transmit cells and link words
+   a_link_hold                 A link word is held until taken while its link stays up
+   a_link_down_idle            A link down for two cycles gets no word
+   a_link_word                 Every word has a type, the node's own source and another
+                               destination
+   a_link_inactive             No word starts while the node is not active
+   a_credit_up                 No credit pulse while the destination is not up
+   a_own_never_up              The flow to the node's own number is never up
+   a_credits_within_window     Pulses since the flow came up, less the cells taken for it, never
+                               exceed ``WINDOW``
+   a_apb_*                     PREADY and PSLVERR known, low in APB reset, PREADY only in the access
+                               phase, PSLVERR only with PREADY, master fields held
+   ==========================  ===================================================================
+
+4. Tests
+========
+
+The tests are listed below. The section column refers to the Interface
+Specification. Figures are printed by each test on lines that begin with
+``FIGURE``.
+
+.. table:: Tests
+
+   ==========================  ======  ==========================================================  ========
+   Test                        Seeds   Checks                                                      Section
+   ==========================  ======  ==========================================================  ========
+   fab_env_selftest            1       Four peer nodes through a lossy fabric with a peer reset,   none
+                                       without the block: order, loss and LOST counts
+   fab_smoke                   1, 2    Four peers, light traffic both ways; node 5 in seed 2       4 to 9
+   fab_random                  1 to 3  Eight peers, loss, check errors, lost and repeated control  6, 8
+                                       messages, link and consumer backpressure, on/off sources;
+                                       seed 3 at ``WINDOW`` 16
+   fab_system                  1, 2    Four blocks, every flow end to end with loss and repeats    13
+   fab_tx_full_rate            1       Both lanes accept on every cycle, random destinations       4.2, 13
+   fab_rx_rate                 1       Eight saturating sources, receive lanes busy at least 99%   13
+   fab_latency                 1       Lane to link at most 4, link to lane at most 8, CREDIT to   13
+                                       first pulse at most 6 cycles
+   fab_credit_shares           1       Weights 1:2:4:8 at 1.5 cells per cycle, shares within 2%    9.1, 13
+                                       of the weight shares over 20,000 cycles
+   fab_rate_accuracy           1       RATE 256 and 384, delivered rate within 1%                  9.1, 13
+   fab_single_flow             1       One flow alone delivers at least 0.95 cells per cycle       13
+   fab_no_window_drop          1, 2    Saturating bursts, repeated control messages and consumer   8.2, 13
+                                       stalls; no OUT_OF_WINDOW anywhere; seed 2 at ``WINDOW`` 16
+   fab_loss_recovery           1       Six lost cells, each skipped no earlier than the timeout    8.3, 13
+                                       and within twice the timeout plus 8 cycles of its gap
+                                       being known
+   fab_control_loss            1       A lost STATUS and CREDIT in each direction healed within    9.2, 13
+                                       one refresh period
+   fab_link_down               1       Links 1 and 3 down in turn under traffic, discards counted  4.5
+   fab_peer_reset              1       Two peers reset under traffic, flows up again within two    6.4, 13
+                                       quiet times plus two refresh periods
+   fab_restart_stale_credit    1       F1: CREDITs of the old flow held past the ACK of three      6.3
+                                       peer restarts, no OUT_OF_WINDOW
+   fab_late_sprayed_cells      1       F2: one cell lost and the following ones alternately fast   8.3
+                                       and late; only the lost cells counted LOST, none STALE
+   fab_status_reorder          1       F3: two STATUS messages swapped; credits resume at once,    6.2
+                                       not after a refresh period
+   fab_two_cells_one_credit    1       Two cells to one destination in one cycle with one credit   7.1, 12
+                                       left: lane 0 sent, lane 1 NO_CREDIT and the sticky flag
+   fab_two_credits_one_cycle   1       Two CREDITs for one destination on two links in one cycle   7.2, 12
+                                       beside transmits to it, in both orders
+   fab_head_at_skip            1       A head arriving around the cycle its skip comes due:        8.3, 12
+                                       released, or counted LOST and STALE, never both
+   fab_same_bank_arrivals      1       Two arrivals of one source in one bank in one cycle, and    10, 12
+                                       two copies of one number: one DUPLICATE each
+   fab_flush_at_release        1       Restart INITs arriving as the consumer lets the window go:  12
+                                       every stored cell delivered or dropped once
+   fab_count_wrap              1       Over 65,536 cells each way through one flow                 5.2
+   fab_restart_with_window     1       Restart while the window holds cells, RX_RESTART exact      6.2, 12
+   fab_stalled_consumer        1, 2    Stalled consumer fills every window, credits stop, no loss  8.4
+   fab_reset_full_windows      1       Core reset with every window holding cells, flows restart   3.2
+   fab_apb_reset               1       APB reset in mid-transfer under traffic                     3.3
+   fab_first_access            1       An access in the first cycle after each reset, and in reset 3.2, 11.5
+   fab_register_map            1       Reset values, access types, strobes, refused writes,        11
+                                       unmapped offsets, counter clear
+   fab_header_errors           1       Words with type 0, another destination or the own source    8.1
+                                       dropped and counted per link
+   ==========================  ======  ==========================================================  ========
+
+Findings F4 and F5 of the design review are covered by ``fab_credit_shares``,
+``fab_single_flow`` and the window checks of every test. The peer nodes take
+the same quiet time as the block plus 40 cycles, so that their first INIT
+finds the block active.
+
+5. Figures
+==========
+
+The figures of section 13 of the specification are measured by the tests
+below, in steady state after the flows are up.
+
+.. table:: Measured figures
+
+   ==========================================  ==========================  ======================
+   Figure                                      Test                        Target
+   ==========================================  ==========================  ======================
+   Transmit lane accepts                       fab_tx_full_rate            100% of lane-cycles
+   Receive lane deliveries                     fab_rx_rate                 99% of lane-cycles
+   Lane to link, link to lane, CREDIT to       fab_latency                 4, 8 and 6 cycles
+   first pulse
+   Shares of weights 1:2:4:8                   fab_credit_shares           within 2% of 1/15,
+                                                                           2/15, 4/15, 8/15
+   Delivered rate at 1.0 and 1.5               fab_rate_accuracy           within 1%
+   One flow                                    fab_single_flow             0.95 cells per cycle
+   Skip time after a gap is known              fab_loss_recovery           timeout to twice the
+                                                                           timeout plus 8
+   Back up after a peer reset                  fab_peer_reset              two quiet times plus
+                                                                           two refresh periods
+   ==========================================  ==========================  ======================
