@@ -404,6 +404,8 @@ class fab_env;
     longint hi;
     ports[i].apb.read(counter_addr(c, index), v);
     hi = models[i].cnt[c][index];
+    // a cell is counted at its lane handshake, and seen on a link later
+    if (c == C_TX_SENT) hi = models[i].taken[index];
     if (want >= 0) begin
       lo = want;
       hi = want;
@@ -412,11 +414,14 @@ class fab_env;
       fail(ports[i].name, $sformatf("%s[%0d] reads %0d, model %0d to %0d", c.name(), index, v, lo, hi));
   endtask
 
-  task check_counters(int i);
+  // With live set the traffic still runs, and RX_LOST, which the model
+  // learns only when a later cell leaves, is not read.
+  task check_counters(int i, bit live = 0, bit clean = 1);
     for (int k = 0; k < NL; k++) begin
       check_counter(i, C_LINK_SENT, k);
       check_counter(i, C_LINK_RECEIVED, k);
       check_counter(i, C_LINK_CHECK_ERROR, k);
+      check_counter(i, C_LINK_HEADER_ERROR, k);
     end
     foreach (peers[k]) begin
       int n = peers[k].node_id();
@@ -424,9 +429,20 @@ class fab_env;
       check_counter(i, C_TX_SENT, n);
       check_counter(i, C_TX_NO_CREDIT, n);
       check_counter(i, C_RX_DELIVERED, n);
-      check_counter(i, C_RX_LOST, n, sb.lost[n][self] + sb.tail_lost(n, self));
+      if (!live) check_counter(i, C_RX_LOST, n, sb.lost[n][self] + sb.tail_lost(n, self));
       check_counter(i, C_RX_OUT_OF_WINDOW, n, 0);
+      if (clean) begin
+        check_counter(i, C_RX_STALE, n, 0);
+        check_counter(i, C_RX_DUPLICATE, n, 0);
+      end
     end
+  endtask
+
+  task set_rate(int i, int rate);
+    ports[i].apb.write(R_RATE, rate);
+    cycles(4);
+    ports[i].cfg.rate = rate;
+    models[i].rate_changed();
   endtask
 
   // ---------------------------------------------------------------------------

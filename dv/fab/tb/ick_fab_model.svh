@@ -27,6 +27,10 @@ typedef struct {
 // freedom the specification leaves: which link carries a word, the exact
 // cycle of a grant, and the few cycles a CREDIT takes to apply.
 class fab_model;
+  // A message leaves some cycles after the state it carries was taken:
+  // values that old still count.
+  localparam int HISTORY = 64;
+
   string         name;
   fab_cfg        cfg;
   fab_scoreboard sb;
@@ -44,6 +48,7 @@ class fab_model;
   int            tx_up_sent  [NN];
   longint        tx_ack_at   [NN];
   longint        tx_pulses   [NN];
+  longint        taken       [NN];
   int            tx_pulsed_to [NN];
   tx_wait_t      tx_wait     [NN][$];
   int            st_number   [NN];
@@ -114,6 +119,7 @@ class fab_model;
       tx_up_sent[n]   = 0;
       tx_ack_at[n]    = 0;
       tx_pulses[n]    = 0;
+      taken[n]        = 0;
       tx_pulsed_to[n] = 0;
       tx_wait[n].delete();
       st_number[n]    = 0;
@@ -160,6 +166,11 @@ class fab_model;
     log_release.push_back(released);
   endfunction
 
+  function void rate_changed();
+    granted_total = 0;
+    rate_from     = now;
+  endfunction
+
   function void count(counter_t c, int i, bit certain = 1);
     cnt[c][i]++;
     if (certain) cnt_lo[c][i]++;
@@ -168,7 +179,7 @@ class fab_model;
   function void note_sent(int d);
     sent_hist[d].push_back(tx_next[d]);
     sent_hist_at[d].push_back(now);
-    while (sent_hist[d].size() > 1 && now - sent_hist_at[d][1] > 16) begin
+    while (sent_hist[d].size() > 1 && now - sent_hist_at[d][1] > HISTORY) begin
       void'(sent_hist[d].pop_front());
       void'(sent_hist_at[d].pop_front());
     end
@@ -183,6 +194,7 @@ class fab_model;
   function void tx_taken(tx_cell_t c, bit up_now, bit up_before);
     int d = c.dest;
     tx_wait_t w;
+    taken[d]++;
     w.item      = c;
     w.taken_at  = now;
     w.seq       = -1;
@@ -345,13 +357,13 @@ class fab_model;
   endfunction
 
   function void status_gaps();
-    foreach (st_ahead[d])
-      foreach (st_ahead[d][n])
-        if (now - st_ahead[d][n] > 256) begin
-          fail(name, $sformatf("STATUS to %0d: number %0d sent, %0d never", d, n, add16(st_number[d], 1)));
-          st_ahead[d].delete();
-          break;
-        end
+    foreach (st_ahead[d]) begin
+      int n;
+      if (st_ahead[d].first(n) && now - st_ahead[d][n] > 256) begin
+        fail(name, $sformatf("STATUS to %0d: number %0d sent, %0d never", d, n, add16(st_number[d], 1)));
+        st_ahead[d].delete();
+      end
+    end
   endfunction
 
   function void status_out(msg_t m);
@@ -399,8 +411,9 @@ class fab_model;
     if (m.ack && (diff16(m.base, rx_head[s]) > diff16(reach, rx_head[s])))
       fail(name, $sformatf("ACK to %0d: base %0d, head is from %0d to %0d", s, m.base, rx_head[s], reach));
     if (rx_limit_seen[s] && newer(m.limit, rx_limit[s])) granted_total += diff16(m.limit, rx_limit[s]);
-    if (granted_total > longint'(real'(now - rate_from) * cfg.rate_cells()) + cfg.depth + cfg.window * 32)
-      fail(name, $sformatf("cells granted %0d above the rate over %0d cycles", granted_total, now - rate_from));
+    if (granted_total > longint'(real'(now - rate_from + HISTORY) * cfg.rate_cells()) + cfg.depth + 1)
+      fail(name, $sformatf("%0d cells granted over %0d cycles, above RATE %0d and BUCKET_DEPTH %0d", granted_total,
+                           now - rate_from, cfg.rate, cfg.depth));
     demand_check(s, m.limit);
     if (!rx_limit_seen[s] || newer(m.limit, rx_limit[s])) rx_limit[s] = m.limit;
     rx_limit_seen[s] = 1;
@@ -425,8 +438,7 @@ class fab_model;
     msg_t m = decode(f.word);
     count(C_LINK_RECEIVED, l);
     if (f.error) begin
-      count(C_LINK_CHECK_ERROR, l, active);
-      if (!active) cnt[C_LINK_CHECK_ERROR][l]--;
+      if (active) count(C_LINK_CHECK_ERROR, l);
       return;
     end
     if (!active) return;
@@ -458,10 +470,10 @@ class fab_model;
   function void status_taken(msg_t m);
     status_taken_t t;
     t.at      = now;
-    t.sent    = m.init ? rx_head[m.src] : m.sent;
+    t.sent    = m.init ? sb.reachable_head(m.src, cfg.node_id, rx_head[m.src]) : m.sent;
     t.backlog = m.backlog;
     rx_status[m.src].push_back(t);
-    while (rx_status[m.src].size() > 1 && now - rx_status[m.src][1].at > 12) void'(rx_status[m.src].pop_front());
+    while (rx_status[m.src].size() > 1 && now - rx_status[m.src][1].at > HISTORY) void'(rx_status[m.src].pop_front());
     rx_number[m.src]      = m.number;
     rx_number_seen[m.src] = 1;
   endfunction
@@ -518,7 +530,7 @@ class fab_model;
   function void backlog_in(int d, int cells);
     backlog_hist[d].push_back(cells);
     backlog_hist_at[d].push_back(now);
-    while (backlog_hist[d].size() > 1 && now - backlog_hist_at[d][1] > 16) begin
+    while (backlog_hist[d].size() > 1 && now - backlog_hist_at[d][1] > HISTORY) begin
       void'(backlog_hist[d].pop_front());
       void'(backlog_hist_at[d].pop_front());
     end

@@ -67,10 +67,10 @@ class fab_tests;
     return 4096 + 4 * base_quiet + 2 * refresh + 400;
   endfunction
 
-  task finish(int drain_limit = 20000, bit counters = 1);
+  task finish(int drain_limit = 20000, bit counters = 1, bit clean = 1);
     env.drain(name, drain_limit);
     env.finish_checks(name);
-    if (counters) foreach (env.ports[i]) env.check_counters(i);
+    if (counters) foreach (env.ports[i]) env.check_counters(i, 0, clean);
   endtask
 
   function void traffic_to_dut(upstream_mode_t m, real load);
@@ -192,7 +192,9 @@ class fab_tests;
     start(4);
     traffic_to_dut(U_BERNOULLI, 0.2);
     traffic_from_dut(U_BERNOULLI, 0.2);
-    env.cycles(4000);
+    env.cycles(2000);
+    env.check_counters(0, 1);
+    env.cycles(2000);
     finish();
   endtask
 
@@ -209,7 +211,9 @@ class fab_tests;
     dut.p_tx_valid   = 0.9;
     traffic_to_dut(U_ONOFF, 0.5);
     traffic_from_dut(U_ONOFF, 0.4);
-    env.cycles(8000);
+    env.cycles(4000);
+    env.check_counters(0, 1);
+    env.cycles(4000);
     env.fabric.p_loss      = 0.0;
     env.fabric.p_error     = 0.0;
     env.fabric.p_loss_ctrl = 0.0;
@@ -347,6 +351,7 @@ class fab_tests;
       check(share >= 0.98 * want && share <= 1.02 * want,
              $sformatf("weight %0d: share %0.4f, weight share %0.4f", weights[k], share, want));
     end
+    $display("cells delivered per source: %0d %0d %0d %0d of %0d", d0[0], d0[1], d0[2], d0[3], total);
     figure("delivered rate", real'(total) / 20000.0, "cells/cycle", "1.5");
     finish(30000);
   endtask
@@ -355,7 +360,7 @@ class fab_tests;
     longint r0 = dut.rx_cells;
     real got;
     real want = real'(rate) / 256.0;
-    dut.apb.write(R_RATE, rate);
+    env.set_rate(0, rate);
     env.cycles(1000);
     r0 = dut.rx_cells;
     env.cycles(span);
@@ -370,7 +375,6 @@ class fab_tests;
     traffic_to_dut(U_SATURATE, 1.0);
     measure_rate(256, 6000);
     measure_rate(384, 6000);
-    dut.cfg.rate = 384;
     finish();
   endtask
 
@@ -417,8 +421,8 @@ class fab_tests;
     start(2, timeout);
     src = peer_id(0);
     model.log_on = 1;
-    peer(0).traffic.mode[self] = U_BERNOULLI;
-    peer(0).traffic.load[self] = 0.3;
+    env.peers[0].traffic.mode[self] = U_BERNOULLI;
+    env.peers[0].traffic.load[self] = 0.3;
     for (int k = 0; k < 6; k++) begin
       int q = add16(peer(0).tx_sent[self], 20);
       fab_fault f = new(T_DATA, src, self, F_DROP);
@@ -576,8 +580,8 @@ class fab_tests;
     env.fabric.delay_max = 80;
     start(1, timeout);
     p = peer_id(0);
-    peer(0).traffic.mode[self] = U_BERNOULLI;
-    peer(0).traffic.load[self] = 0.04;
+    env.peers[0].traffic.mode[self] = U_BERNOULLI;
+    env.peers[0].traffic.load[self] = 0.04;
     for (int round = 0; round < 5; round++) begin
       int q = add16(peer(0).tx_sent[self], 3);
       fab_fault drop = new(T_DATA, p, self, F_DROP);
@@ -611,10 +615,10 @@ class fab_tests;
       slow.init = 0;
       fast.init = 0;
       env.fabric.add_fault(slow);
-      peer(0).st_due[self] = 1;
+      env.peers[0].st_due[self] = 1;
       env.cycles(2);
       env.fabric.add_fault(fast);
-      peer(0).queued[self] += 6;
+      env.peers[0].queued[self] += 6;
       t0 = now;
       while (env.sb.delivered[p][self] < d0 + 6 && now - t0 < refresh) env.cycles(1);
       figure($sformatf("round %0d, six cells delivered after", round), real'(now - t0), "cycles", "< 300");
@@ -643,9 +647,9 @@ class fab_tests;
     env.cycles(400);
     // one credit held, nothing in flight
     dut.hold_backlog = 1;
-    peer(0).rx_backlog[self] = 0;
+    env.peers[0].rx_backlog[self] = 0;
     check(dut.credits[p] == 0, $sformatf("upstream holds %0d credits", dut.credits[p]));
-    peer(0).rx_backlog[self] = 1 + int'(diff16(peer(0).rx_granted[self], peer(0).rx_reported[self]));
+    env.peers[0].rx_backlog[self] = 1 + int'(diff16(peer(0).rx_granted[self], peer(0).rx_reported[self]));
     env.cycles(300);
     check(dut.credits[p] == 1, $sformatf("upstream holds %0d credits, wanted 1", dut.credits[p]));
     sent0 = model.cnt[C_TX_SENT][p];
@@ -712,7 +716,7 @@ class fab_tests;
     longint lost_by_fabric;
     start(1, timeout);
     p = peer_id(0);
-    peer(0).traffic.mode[self] = U_SATURATE;
+    env.peers[0].traffic.mode[self] = U_SATURATE;
     env.cycles(500);
     for (int x = -4; x <= 8; x++) begin
       int q = add16(peer(0).tx_sent[self], 4);
@@ -747,8 +751,8 @@ class fab_tests;
     int p;
     start(1);
     p = peer_id(0);
-    peer(0).one_per_flow = 1;
-    peer(0).traffic.mode[self] = U_SATURATE;
+    env.peers[0].one_per_flow = 1;
+    env.peers[0].traffic.mode[self] = U_SATURATE;
     env.cycles(600);
     for (int round = 0; round < 20; round++) begin
       int q = add16(peer(0).tx_sent[self], 8);
@@ -760,15 +764,15 @@ class fab_tests;
       env.fabric.add_fault(b);
       env.cycles(40);
     end
-    peer(0).traffic.mode[self] = U_BERNOULLI;
-    peer(0).traffic.load[self] = 0.02;
+    env.peers[0].traffic.mode[self] = U_BERNOULLI;
+    env.peers[0].traffic.load[self] = 0.02;
     env.cycles(300);
     for (int round = 0; round < 4; round++) begin
       msg_t m = msg_blank(T_DATA, p, self);
       fab_fault f = new(T_DATA, p, self, F_DELAY, 40);
       f.seq = peer(0).tx_sent[self];
       env.fabric.add_fault(f);
-      peer(0).queued[self] += 1;
+      env.peers[0].queued[self] += 1;
       while (f.hits == 0) env.cycles(1);
       m.seq  = f.seq;
       m.data = f.last_data;
@@ -777,8 +781,9 @@ class fab_tests;
       env.fabric.inject(dut.end_id, (f.last_link + 1) % NL, encode(m), 0, 39);
       env.cycles(200);
     end
-    finish();
+    finish(20000, 1, 0);
     env.check_counter(0, C_RX_DUPLICATE, p, 4);
+    env.check_counter(0, C_RX_STALE, p, 0);
   endtask
 
   // A flush of a source in the cycle one of its cells is released: the
@@ -789,7 +794,7 @@ class fab_tests;
     bit [31:0] restart_v;
     start(1, 200, 300);
     p = peer_id(0);
-    peer(0).traffic.mode[self] = U_SATURATE;
+    env.peers[0].traffic.mode[self] = U_SATURATE;
     env.cycles(800);
     for (int x = -3; x <= 3; x++) begin
       fab_fault f = new(T_STATUS, p, self, F_DELAY, 40);
@@ -821,8 +826,8 @@ class fab_tests;
     dut.cfg.rate = 512;
     start(1);
     p = peer_id(0);
-    peer(0).one_per_flow = 0;
-    peer(0).traffic.mode[self] = U_SATURATE;
+    env.peers[0].one_per_flow = 0;
+    env.peers[0].traffic.mode[self] = U_SATURATE;
     dut.traffic.mode[p] = U_SATURATE;
     while ((env.sb.delivered[p][self] < 66000 || env.sb.delivered[self][p] < 66000) && errors == 0 && now < 120000)
       env.cycles(1000);
@@ -838,7 +843,7 @@ class fab_tests;
     bit [31:0] v;
     start(1);
     p = peer_id(0);
-    peer(0).traffic.mode[self] = U_SATURATE;
+    env.peers[0].traffic.mode[self] = U_SATURATE;
     env.cycles(800);
     dut.rx_stall = 1;
     env.cycles(300);
