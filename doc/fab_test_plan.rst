@@ -194,6 +194,8 @@ Specification. Figures are printed by each test on lines that begin with
    fab_link_down               1       Links 1 and 3 down in turn under traffic, discards counted  4.5
    fab_peer_reset              1       Two peers reset under traffic, flows up again within two    6.4, 13
                                        quiet times plus two refresh periods
+   fab_peer_disable            1       A peer disabled and enabled again under traffic: flows      6.1, 6.2
+                                       down at once, no credits meanwhile, flows up again
    fab_restart_stale_credit    1       F1: CREDITs of the old flow held past the ACK of three      6.3
                                        peer restarts, no OUT_OF_WINDOW
    fab_late_sprayed_cells      1       F2: one cell lost and the following ones alternately fast   8.3

@@ -11,6 +11,7 @@ typedef struct {
   longint   taken_at;
   bit       must_send;
   bit       seen;
+  bit       was_up;
 } tx_wait_t;
 
 typedef struct {
@@ -47,6 +48,7 @@ class fab_model;
   int            tx_next     [NN];
   int            tx_up_sent  [NN];
   longint        tx_ack_at   [NN];
+  longint        tx_down_at  [NN];
   longint        tx_pulses   [NN];
   longint        taken       [NN];
   int            tx_pulsed_to [NN];
@@ -118,6 +120,7 @@ class fab_model;
       tx_next[n]      = 0;
       tx_up_sent[n]   = 0;
       tx_ack_at[n]    = 0;
+      tx_down_at[n]   = -(64'sd1 << 40);
       tx_pulses[n]    = 0;
       taken[n]        = 0;
       tx_pulsed_to[n] = 0;
@@ -200,6 +203,7 @@ class fab_model;
     w.seq       = -1;
     w.must_send = c.credit && up_now && up_before && d != cfg.node_id;
     w.seen      = 0;
+    w.was_up    = up_now || up_before;
     if (!up_now && !up_before) begin
       count(C_TX_FLOW_DOWN, d);
       return;
@@ -214,7 +218,7 @@ class fab_model;
     foreach (tx_wait[d])
       while (tx_wait[d].size() > 0 && !tx_wait[d][0].seen && now - tx_wait[d][0].taken_at > expire_after) begin
         tx_wait_t w = tx_wait[d].pop_front();
-        if (w.must_send)
+        if (w.must_send && tx_down_at[d] < w.taken_at - 2)
           fail(name, $sformatf("cell %08h to %0d taken at %0d with a credit was not sent", w.item.data, d, w.taken_at));
         if (tx_state[d] == S_UP && diff16(tx_limit[d], tx_next[d]) == 0) count(C_TX_NO_CREDIT, d, 0);
         else count(C_TX_FLOW_DOWN, d, 0);
@@ -253,8 +257,8 @@ class fab_model;
         fail(name, $sformatf("DATA to %0d: seq %0d out of the order in which the lanes took the cells", d, m.seq));
     if (m.eop != tx_wait[d][k].item.eop)
       fail(name, $sformatf("DATA %s: end of packet differs from the lane's %0d", msg_text(m), tx_wait[d][k].item.eop));
-    if (tx_state[d] != S_UP)
-      fail(name, $sformatf("DATA to %0d sent while its flow was not up: %s", d, msg_text(m)));
+    if (!tx_wait[d][k].was_up)
+      fail(name, $sformatf("DATA to %0d taken while its flow was not up: %s", d, msg_text(m)));
     if (!newer(tx_limit[d], m.seq) && !newer(tx_limit_old[d], m.seq))
       fail(name, $sformatf("DATA to %0d: seq %0d beyond the limit %0d", d, m.seq, tx_limit[d]));
     latency = int'(shown_at - tx_wait[d][k].taken_at);
@@ -302,8 +306,9 @@ class fab_model;
       tx_up_sent[d]   = tx_next[d];
       tx_pulsed_to[d] = tx_next[d];
     end else begin
-      tx_state[d]  = S_DOWN;
-      pulse_due[d] = -1;
+      tx_state[d]   = S_DOWN;
+      tx_down_at[d] = now;
+      pulse_due[d]  = -1;
     end
   endfunction
 
@@ -322,7 +327,7 @@ class fab_model;
       fail(name, $sformatf("link %0d word with unused body bits set: %s", l, msg_text(m)));
     case (m.kind)
       T_DATA:   data_out(l, m, shown_at);
-      T_STATUS: status_out(m);
+      T_STATUS: status_out(m, shown_at);
       T_CREDIT: credit_out(m, shown_at);
       default: ;
     endcase
@@ -366,17 +371,17 @@ class fab_model;
     end
   endfunction
 
-  function void status_out(msg_t m);
+  function void status_out(msg_t m, longint shown_at);
     int  d = m.dst;
     bit  ok = 0;
     status_msgs++;
     status_number(d, m.number);
     if (m.init) begin
       if (tx_state[d] == S_UP) fail(name, $sformatf("STATUS with INIT to %0d while its flow is up", d));
-      if (tx_state[d] == S_DOWN) tx_state[d] = S_INIT;
+      else tx_state[d] = S_INIT;
       return;
     end
-    if (tx_state[d] != S_WAIT && tx_state[d] != S_UP)
+    if (tx_state[d] != S_WAIT && tx_state[d] != S_UP && shown_at > tx_down_at[d] + 4)
       fail(name, $sformatf("STATUS without INIT to %0d in state %0d: %s", d, tx_state[d], msg_text(m)));
     for (int i = 0; i < sent_hist[d].size(); i++) if (sent_hist[d][i] == m.sent) ok = 1;
     if (m.sent == tx_next[d]) ok = 1;

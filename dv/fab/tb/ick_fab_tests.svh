@@ -121,6 +121,7 @@ class fab_tests;
       "fab_control_loss":         t_control_loss();
       "fab_link_down":            t_link_down();
       "fab_peer_reset":           t_peer_reset();
+      "fab_peer_disable":         t_peer_disable();
       "fab_restart_stale_credit": t_restart_stale_credit();
       "fab_late_sprayed_cells":   t_late_sprayed_cells();
       "fab_status_reorder":       t_status_reorder();
@@ -538,6 +539,35 @@ class fab_tests;
       env.cycles(1000);
     end
     finish();
+  endtask
+
+  // A peer disabled by configuration under traffic: both flows go down at
+  // once, its window is emptied, and the flows start again once re-enabled.
+  task t_peer_disable();
+    int p;
+    longint pulses;
+    bit [31:0] mask;
+    start(3);
+    p = peer_id(1);
+    traffic_to_dut(U_BERNOULLI, 0.3);
+    traffic_from_dut(U_BERNOULLI, 0.3);
+    env.cycles(1500);
+    mask = dut.cfg.peer_enable;
+    mask[p] = 0;
+    env.set_peer_enable(0, mask);
+    env.cycles(20);
+    check(!dut.dest_up_prev[p], "destination still up after its peer was disabled");
+    pulses = dut.credit_pulses[p];
+    env.cycles(1000);
+    check(dut.credit_pulses[p] == pulses, "credits given to a disabled peer");
+    check(!model.rx_up[p], "receiver flow of a disabled peer taken up");
+    mask[p] = 1;
+    env.set_peer_enable(0, mask);
+    env.wait_up(name, up_limit(dut.cfg.refresh));
+    env.cycles(1500);
+    finish(20000, 0);
+    env.check_counter(0, C_RX_DELIVERED, p);
+    env.check_counter(0, C_TX_SENT, p);
   endtask
 
   // ---------------------------------------------------------------------------
