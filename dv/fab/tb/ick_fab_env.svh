@@ -74,7 +74,7 @@ function void fab_port::drive();
     if (fabric.link_ok[end_id][l] != link_up[l]) fabric.set_link(end_id, l, link_up[l]);
     vif.link_up[l]   <= link_up[l];
     vif.out_ready[l] <= link_up[l] && chance(p_link_ready);
-    if (link_up[l] && fabric.head(end_id, l, f)) begin
+    if (link_up[l] && fabric.expire(end_id, l) && fabric.head(end_id, l, f)) begin
       vif.in_valid[l] <= 1;
       vif.in_word[l]  <= f.word;
       vif.in_error[l] <= f.error;
@@ -406,6 +406,9 @@ class fab_env;
     hi = models[i].cnt[c][index];
     // a cell is counted at its lane handshake, and seen on a link later
     if (c == C_TX_SENT) hi = models[i].taken[index];
+    // a clearing write dropped the count of one cycle inside its transfer
+    lo -= models[i].clr_hi[c][index];
+    hi -= models[i].clr_lo[c][index];
     if (want >= 0) begin
       lo = want;
       hi = want;
@@ -436,6 +439,36 @@ class fab_env;
         check_counter(i, C_RX_DUPLICATE, n, 0);
       end
     end
+  endtask
+
+  task clear_counter(int i, counter_t c, int index);
+    longint lo = models[i].cnt_lo[c][index];
+    ports[i].apb.write(counter_addr(c, index), 32'h1);
+    models[i].clr_lo[c][index] = lo;
+    models[i].clr_hi[c][index] = (c == C_TX_SENT) ? models[i].taken[index] : models[i].cnt[c][index];
+  endtask
+
+  // Status registers once the traffic has stopped
+  task check_status(int i);
+    bit [31:0] v;
+    bit [31:0] flow_up = 0;
+    ports[i].apb.read(R_STATUS, v);
+    if (v != 32'h3) fail(ports[i].name, $sformatf("STATUS reads %08h with the node enabled and active", v));
+    ports[i].apb.read(R_RX_FLOW_UP, v);
+    for (int s = 0; s < NN; s++) flow_up[s] = models[i].rx_up[s];
+    if (v != flow_up) fail(ports[i].name, $sformatf("RX_FLOW_UP reads %08h, model %08h", v, flow_up));
+    for (int w = 0; w < 2; w++) begin
+      ports[i].apb.read(R_TX_FLOW_STATE + 4 * w, v);
+      for (int k = 0; k < 16; k++) begin
+        int d = 16 * w + k;
+        if ((v[2*k +: 2] == 2'(S_UP)) != ports[i].dest_up_prev[d])
+          fail(ports[i].name, $sformatf("TX_FLOW_STATE of %0d is %0d, m_dest_up %0d", d, v[2*k +: 2],
+                                        ports[i].dest_up_prev[d]));
+      end
+    end
+    ports[i].apb.read(R_LINK_UP, v);
+    for (int l = 0; l < NL; l++)
+      if (v[l] != ports[i].link_up[l]) fail(ports[i].name, $sformatf("LINK_UP reads %08h", v));
   endtask
 
   task set_rate(int i, int rate);

@@ -93,6 +93,8 @@ class fab_fabric;
   longint        ctrl_repeated;
   longint        words_unroutable;
   longint        link_down_lost;
+  longint        words_late;
+  int            queue_grace;
   int            max_delay_seen;
 
   function new(fab_scoreboard sb);
@@ -114,6 +116,8 @@ class fab_fabric;
     ctrl_repeated    = 0;
     words_unroutable = 0;
     link_down_lost   = 0;
+    words_late       = 0;
+    queue_grace      = 40;
     max_delay_seen   = 0;
   endfunction
 
@@ -233,6 +237,24 @@ class fab_fabric;
   // ---------------------------------------------------------------------------
   // Words out of the fabric
   // ---------------------------------------------------------------------------
+  // A receiving link takes one word a cycle, so a burst to one node queues.
+  // The fabric delivers or discards every word within its maximum delay, so
+  // a word that has waited past it is discarded before it is offered. A
+  // directed fault can set a longer delay of its own.
+  function int max_delay();
+    return delay_max + queue_grace;
+  endfunction
+
+  function bit expire(int e, int l);
+    while (queue[e][l].size() > 0 && queue[e][l][0].due <= now &&
+           now - queue[e][l][0].due > queue_grace) begin
+      flight_t f = queue[e][l].pop_front();
+      words_late++;
+      if (!f.error) lose(decode(f.word), "late");
+    end
+    return 1;
+  endfunction
+
   function bit head(int e, int l, output flight_t f);
     if (queue[e][l].size() == 0 || queue[e][l][0].due > now) return 0;
     f = queue[e][l][0];

@@ -81,6 +81,8 @@ class fab_model;
   // counters as the block must count them
   longint        cnt         [counter_t][NN];
   longint        cnt_lo      [counter_t][NN];
+  longint        clr_lo      [counter_t][NN];
+  longint        clr_hi      [counter_t][NN];
 
   // figures
   int            max_tx_latency;
@@ -152,6 +154,8 @@ class fab_model;
       for (int i = 0; i < NN; i++) begin
         cnt[counter_t'(c)][i]    = 0;
         cnt_lo[counter_t'(c)][i] = 0;
+        clr_lo[counter_t'(c)][i] = 0;
+        clr_hi[counter_t'(c)][i] = 0;
       end
     max_tx_latency     = 0;
     max_rx_latency     = 0;

@@ -550,7 +550,7 @@ class fab_node;
 
     // words from the links
     for (int l = 0; l < NL; l++)
-      if (fabric.head(end_id, l, f)) begin
+      if (fabric.expire(end_id, l) && fabric.head(end_id, l, f)) begin
         fabric.taken(end_id, l);
         if (!f.error) take(f.word);
       end

@@ -70,7 +70,13 @@ class fab_tests;
   task finish(int drain_limit = 20000, bit counters = 1, bit clean = 1);
     env.drain(name, drain_limit);
     env.finish_checks(name);
-    if (counters) foreach (env.ports[i]) env.check_counters(i, 0, clean);
+    foreach (env.ports[i]) begin
+      bit [31:0] v;
+      if (counters) env.check_counters(i, 0, clean);
+      env.check_status(i);
+      env.ports[i].apb.read(R_ERROR, v);
+      if (clean && v[1:0] != 0) fail(env.ports[i].name, $sformatf("sticky errors %08h", v));
+    end
   endtask
 
   function void traffic_to_dut(upstream_mode_t m, real load);
@@ -110,6 +116,7 @@ class fab_tests;
       "fab_smoke":                t_smoke();
       "fab_random":               t_random();
       "fab_system":               t_system();
+      "fab_system_reset":         t_system_reset();
       "fab_tx_full_rate":         t_tx_full_rate();
       "fab_rx_rate":              t_rx_rate();
       "fab_latency":              t_latency();
@@ -195,6 +202,9 @@ class fab_tests;
     traffic_from_dut(U_BERNOULLI, 0.2);
     env.cycles(2000);
     env.check_counters(0, 1);
+    env.clear_counter(0, C_LINK_RECEIVED, 1);
+    env.clear_counter(0, C_RX_DELIVERED, peer_id(0));
+    env.clear_counter(0, C_TX_SENT, peer_id(1));
     env.cycles(2000);
     finish();
   endtask
@@ -278,6 +288,45 @@ class fab_tests;
     end
     no_window_errors();
     check(env.sb.total_delivered() > 10000, "too few cells delivered end to end");
+  endtask
+
+  // Four blocks, one of which is reset under traffic and configured again:
+  // the others see its flows restart, with the counts continuing at their
+  // end and starting from zero at its own.
+  task t_system_reset();
+    if (env.ports.size() < 4) $fatal(1, "fab_system_reset needs NUM_DUTS=4");
+    foreach (env.cfgs[i]) begin
+      set_times(env.cfgs[i], base_quiet, 200, 400);
+      env.cfgs[i].peer_enable = 32'hf << self;
+    end
+    env.reset_all();
+    foreach (env.ports[i]) env.configure(i);
+    env.wait_up(name, up_limit(400));
+    foreach (env.ports[i]) begin
+      env.ports[i].p_rx_ready = 0.9;
+      foreach (env.ports[j])
+        if (i != j) begin
+          env.ports[i].traffic.mode[env.cfgs[j].node_id] = U_BERNOULLI;
+          env.ports[i].traffic.load[env.cfgs[j].node_id] = 0.25;
+        end
+    end
+    env.cycles(3000);
+    for (int round = 0; round < 2; round++) begin
+      int victim = 1 + round;
+      env.reset_dut(victim);
+      env.configure(victim);
+      foreach (env.ports[j])
+        if (j != victim) begin
+          env.ports[victim].traffic.mode[env.cfgs[j].node_id] = U_BERNOULLI;
+          env.ports[victim].traffic.load[env.cfgs[j].node_id] = 0.25;
+        end
+      env.wait_up(name, up_limit(400));
+      env.cycles(2000);
+    end
+    env.drain(name, 20000);
+    env.finish_checks(name);
+    foreach (env.ports[i]) env.check_status(i);
+    no_window_errors();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -514,7 +563,10 @@ class fab_tests;
     finish();
     for (int l = 0; l < NL; l++) env.check_counter(0, C_LINK_DISCARDED, l);
     dut.apb.read(R_ERROR, v);
-    $display("ERROR register after the link changes: %08h", v);
+    figure("words discarded on link down", real'(model.cnt[C_LINK_DISCARDED][1] + model.cnt[C_LINK_DISCARDED][3]),
+           "words", "counted");
+    check(v[2] == (model.cnt[C_LINK_DISCARDED][1] + model.cnt[C_LINK_DISCARDED][3] > 0),
+          $sformatf("sticky LINK_DISCARDED %0d", v[2]));
   endtask
 
   task t_peer_reset();
