@@ -61,7 +61,9 @@ next cycle. Random choices are drawn with ``$urandom`` on the seeded thread.
 The fabric model delivers a word sent on link ``k`` to link ``k`` of its
 destination after a delay drawn per word (20 to 80 cycles unless a test sets
 other bounds), so the words of one flow overtake each other. A receiving link
-takes one word per cycle. The model can lose a word, deliver a DATA cell with
+takes one word per cycle, and a word that has waited 40 cycles past its due
+time behind others is discarded, so that the fabric still delivers or
+discards every word within its maximum delay (120 cycles unless stated). The model can lose a word, deliver a DATA cell with
 its check error set, repeat a control message with a delay of its own, take a
 link down (losing what is in flight on it) and apply directed faults that
 drop or delay chosen messages by type, flow, sequence number and flag.
@@ -176,6 +178,8 @@ Specification. Figures are printed by each test on lines that begin with
                                        messages, link and consumer backpressure, on/off sources;
                                        seed 3 at ``WINDOW`` 16
    fab_system                  1, 2    Four blocks, every flow end to end with loss and repeats    13
+   fab_system_reset            1       Four blocks, two of them reset and configured again under   3.2, 6.4
+                                       traffic; every flow end to end
    fab_tx_full_rate            1       Both lanes accept on every cycle, random destinations       4.2, 13
    fab_rx_rate                 1       Eight saturating sources, receive lanes busy at least 99%   13
    fab_latency                 1       Lane to link at most 4, link to lane at most 8, CREDIT to   13
