@@ -146,8 +146,9 @@ assertions are listed below.
    a_known_after_reset         Control outputs are never unknown out of reset
    a_rx_hold                   A presented receive cell is held unchanged until taken
    a_tx_hold, a_in_hold        The testbench holds its own transmit cells and link words
-   a_link_hold                 A link word is held until taken while its link stays up
-   a_link_down_idle            A link down for two cycles gets no word
+   a_link_hold                 A link word is held until taken while its link stays usable
+                               (``link_up`` high and enabled)
+   a_link_down_idle            A link not usable for two cycles gets no word
    a_link_word                 Every word has a type, the node's own source and another
                                destination
    a_link_inactive             No word starts while the node is not active
@@ -195,7 +196,10 @@ Specification. Figures are printed by each test on lines that begin with
                                        being known
    fab_control_loss            1       A lost STATUS and CREDIT in each direction healed within    9.2, 13
                                        one refresh period
-   fab_link_down               1       Links 1 and 3 down in turn under traffic, discards counted  4.5
+   fab_link_down               1       Links 1 and 3 down in turn under traffic with link          4.5
+                                       backpressure, then link 2 disabled by ``LINK_ENABLE``:
+                                       discards counted and flagged, nothing sent on a disabled
+                                       link
    fab_peer_reset              1       Two peers reset under traffic, flows up again within two    6.4, 13
                                        quiet times plus two refresh periods
    fab_peer_disable            1       A peer disabled and enabled again under traffic: flows      6.1, 6.2

@@ -11,6 +11,7 @@ module ick_fab_checker #(
     input wire                              pclk,
     input wire                              presetn,
     input wire [NODE_W-1:0]                 cfg_node_id,
+    input wire [NUM_LINKS-1:0]              cfg_link_enable,
     input wire                              node_active,
     input wire [`ICK_FAB_LANES-1:0]         s_tx_valid,
     input wire [`ICK_FAB_LANES-1:0]         s_tx_ready,
@@ -86,14 +87,16 @@ module ick_fab_checker #(
       wire [NODE_W-1:0] out_src  = out_word[2 +: NODE_W];
       wire [NODE_W-1:0] out_dst  = out_word[2 + NODE_W +: NODE_W];
 
-      // link transmit: held until ready, unless the link went down
-      a_link_hold: assert property (@(posedge clk) disable iff (!rst_n)
-          m_link_valid[g] && !m_link_ready[g] && link_up[g] && $past(link_up[g]) |=>
-          m_link_valid[g] && $stable(out_word) || !link_up[g] || !$past(link_up[g], 2));
+      // link transmit: held until ready, unless the link stopped being usable
+      wire usable = link_up[g] && cfg_link_enable[g];
 
-      // a link that has been down for two cycles gets no new word
+      a_link_hold: assert property (@(posedge clk) disable iff (!rst_n)
+          m_link_valid[g] && !m_link_ready[g] && usable && $past(usable) |=>
+          m_link_valid[g] && $stable(out_word) || !usable || !$past(usable, 2));
+
+      // a link that has not been usable for two cycles gets no new word
       a_link_down_idle: assert property (@(posedge clk) disable iff (!rst_n)
-          !link_up[g] && !$past(link_up[g]) && !$past(link_up[g], 2) |-> !m_link_valid[g]);
+          !usable && !$past(usable) && !$past(usable, 2) |-> !m_link_valid[g]);
 
       // every word sent is a message of this node to another node
       a_link_word: assert property (@(posedge clk) disable iff (!rst_n)

@@ -91,7 +91,8 @@ endfunction
 
 function void fab_port::discarded(int l, word_t w);
   msg_t m = decode(w);
-  if (link_up[l] && vif.link_up[l]) fail(name, $sformatf("link %0d: word withdrawn while the link was up", l));
+  if (link_up[l] && vif.link_up[l] && cfg.link_enable[l])
+    fail(name, $sformatf("link %0d: word withdrawn while the link was usable", l));
   model.count(C_LINK_DISCARDED, l);
   if (m.kind == T_DATA) begin
     model.word_out_discarded(l, m, out_since[l]);
@@ -270,6 +271,12 @@ class fab_env;
     p.active_from = -1;
     sb.flush_node(p.cfg.node_id);
     for (int s = 0; s < NN; s++) models[i].rx_flow_down(s);
+  endtask
+
+  // A live change of the link enables
+  task set_link_enable(int i, bit [3:0] mask);
+    ports[i].apb.write(R_LINK_ENABLE, mask);
+    ports[i].cfg.link_enable = mask;
   endtask
 
   // A live change of the peer mask

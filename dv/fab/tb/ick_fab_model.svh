@@ -400,7 +400,7 @@ class fab_model;
   function void credit_out(msg_t m, longint shown_at);
     int s = m.dst;
     int reach;
-    bit in_turn = shown_at >= cr_shown_at[s];
+    bit in_turn = shown_at > cr_shown_at[s];
     credit_msgs++;
     if (m.resync) begin
       if (m.ack) fail(name, $sformatf("CREDIT to %0d with both ACK and RESYNC", s));

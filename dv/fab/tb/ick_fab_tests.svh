@@ -550,7 +550,12 @@ class fab_tests;
 
   task t_link_down();
     bit [31:0] v;
+    longint sent2;
     start(4);
+    // words wait in the link registers, so some are there when a link goes
+    dut.p_link_ready       = 0.6;
+    model.check_tx_latency = 0;
+    model.expire_after     = 64;
     traffic_to_dut(U_BERNOULLI, 0.3);
     traffic_from_dut(U_BERNOULLI, 0.3);
     env.cycles(1000);
@@ -560,6 +565,14 @@ class fab_tests;
       dut.link_up[l] = 1;
       env.cycles(800);
     end
+    // a link disabled by configuration carries nothing from the block
+    env.set_link_enable(0, 4'b1011);
+    env.cycles(8);
+    sent2 = model.cnt[C_LINK_SENT][2];
+    env.cycles(800);
+    check(model.cnt[C_LINK_SENT][2] == sent2, "words sent on a link disabled by LINK_ENABLE");
+    env.set_link_enable(0, 4'b1111);
+    env.cycles(800);
     finish();
     for (int l = 0; l < NL; l++) env.check_counter(0, C_LINK_DISCARDED, l);
     dut.apb.read(R_ERROR, v);

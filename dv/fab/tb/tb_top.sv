@@ -105,6 +105,7 @@ module tb_top;
       .pclk           (pclk),
       .presetn        (presetn),
       .cfg_node_id    (cfg_node_id),
+      .cfg_link_enable(cfg_link_enable),
       .node_active    (node_active_reg),
       .s_tx_valid     (s_tx_valid),
       .s_tx_ready     (s_tx_ready),
