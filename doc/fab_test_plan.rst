@@ -178,7 +178,8 @@ Specification. Figures are printed by each test on lines that begin with
    fab_random                  1 to 3  Eight peers, loss, check errors, lost and repeated control  6, 8
                                        messages, link and consumer backpressure, on/off sources;
                                        seed 3 at ``WINDOW`` 16
-   fab_system                  1, 2    Four blocks, every flow end to end with loss and repeats    13
+   fab_system                  1, 2    Four blocks, every flow end to end with loss and repeats;   13
+                                       seed 2 sends most cells to one block
    fab_system_reset            1       Four blocks, two of them reset and configured again under   3.2, 6.4
                                        traffic; every flow end to end
    fab_tx_full_rate            1       Both lanes accept on every cycle, random destinations       4.2, 13

@@ -257,12 +257,17 @@ class fab_tests;
     env.reset_all();
     foreach (env.ports[i]) env.configure(i);
     env.wait_up(name, up_limit(400));
+    // with +HOTSPOT every block sends most of its cells to the first one
     foreach (env.ports[i]) begin
       env.ports[i].p_rx_ready = 0.9;
       foreach (env.ports[j])
         if (i != j) begin
           env.ports[i].traffic.mode[env.cfgs[j].node_id] = U_ONOFF;
           env.ports[i].traffic.load[env.cfgs[j].node_id] = 0.3;
+          if ($test$plusargs("HOTSPOT")) begin
+            env.ports[i].traffic.mode[env.cfgs[j].node_id] = U_BERNOULLI;
+            env.ports[i].traffic.load[env.cfgs[j].node_id] = (j == 0) ? 0.7 : 0.1;
+          end
         end
     end
     env.cycles(8000);
