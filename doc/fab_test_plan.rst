@@ -130,6 +130,12 @@ Link backpressure lets a word held on one link leave after a later word on
 another, so STATUS numbers may arrive out of turn for a short time and CREDIT
 limits are compared in the order the words were first presented.
 
+The model also counts cover points and prints them at the end of each test on
+lines that begin with ``COVER``: two cells to one destination in one cycle,
+two CREDITs from one source in one cycle, STATUS and CREDIT messages out of
+turn, ACKs, RESYNCs sent and taken, restarts of a flow that is up,
+destinations going down, skipped gaps and the wrap of both counts.
+
 3.3 Bound checker
 -----------------
 

@@ -509,9 +509,11 @@ class fab_env;
     $display("cells sent %0d delivered %0d, fabric lost %0d (errors %0d), control lost %0d repeated %0d",
              sb.total_sent(), sb.total_delivered(), fabric.data_lost, fabric.data_errors, fabric.ctrl_lost,
              fabric.ctrl_repeated);
-    foreach (models[i])
+    foreach (models[i]) begin
       $display("%s: tx latency max %0d, in-order rx latency max %0d over %0d cells, STATUS %0d, CREDIT %0d",
                models[i].name, models[i].max_tx_latency, models[i].max_rx_latency, models[i].rx_latency_cells,
                models[i].status_msgs, models[i].credit_msgs);
+      foreach (models[i].hits[what]) $display("COVER %s %s %0d", models[i].name, what, models[i].hits[what]);
+    end
   endfunction
 endclass

@@ -51,6 +51,9 @@ class fab_model;
   longint        tx_down_at  [NN];
   longint        tx_pulses   [NN];
   longint        taken       [NN];
+  longint        last_taken_at;
+  int            last_taken_dest;
+  longint        last_credit_in_at [NN];
   int            tx_pulsed_to [NN];
   tx_wait_t      tx_wait     [NN][$];
   int            st_number   [NN];
@@ -122,6 +125,7 @@ class fab_model;
       tx_next[n]      = 0;
       tx_up_sent[n]   = 0;
       tx_ack_at[n]    = 0;
+      last_credit_in_at[n] = -1;
       tx_down_at[n]   = -(64'sd1 << 40);
       tx_pulses[n]    = 0;
       taken[n]        = 0;
@@ -150,6 +154,8 @@ class fab_model;
     in_order.delete();
     granted_total = 0;
     rate_from     = now;
+    last_taken_at = -1;
+    last_taken_dest = -1;
     for (int c = 0; c <= int'(C_LINK_DISCARDED); c++)
       for (int i = 0; i < NN; i++) begin
         cnt[counter_t'(c)][i]    = 0;
@@ -171,6 +177,14 @@ class fab_model;
     log_seq.push_back(seq);
     log_at.push_back(now);
     log_release.push_back(released);
+  endfunction
+
+  // Cover points, as hit counters printed at the end of a test
+  longint        hits        [string];
+
+  function void hit(string what);
+    if (!hits.exists(what)) hits[what] = 0;
+    hits[what]++;
   endfunction
 
   function void rate_changed();
@@ -208,6 +222,9 @@ class fab_model;
     w.must_send = c.credit && up_now && up_before && d != cfg.node_id;
     w.seen      = 0;
     w.was_up    = up_now || up_before;
+    if (now == last_taken_at && last_taken_dest == d) hit("two_cells_one_destination");
+    last_taken_at   = now;
+    last_taken_dest = d;
     if (!up_now && !up_before) begin
       count(C_TX_FLOW_DOWN, d);
       return;
@@ -270,6 +287,7 @@ class fab_model;
     tx_wait[d][k].seq  = m.seq;
     count(C_TX_SENT, d);
     tx_retire(d);
+    if (m.seq == 16'hffff) hit("sent_count_wrap");
     if (latency > max_tx_latency) max_tx_latency = latency;
     if (check_tx_latency && latency > 4)
       fail(name, $sformatf("DATA to %0d seq %0d on a link %0d cycles after its handshake", d, m.seq, latency));
@@ -310,6 +328,7 @@ class fab_model;
       tx_up_sent[d]   = tx_next[d];
       tx_pulsed_to[d] = tx_next[d];
     end else begin
+      hit("destination_down");
       tx_state[d]   = S_DOWN;
       tx_down_at[d] = now;
       pulse_due[d]  = -1;
@@ -360,6 +379,7 @@ class fab_model;
       end
     end else if (newer(number, st_number[d]) && !st_ahead[d].exists(number)) begin
       st_ahead[d][number] = now;
+      hit("status_out_of_turn");
     end else begin
       fail(name, $sformatf("STATUS to %0d: number %0d again or out of turn, last %0d", d, number, st_number[d]));
     end
@@ -402,7 +422,10 @@ class fab_model;
     int reach;
     bit in_turn = shown_at > cr_shown_at[s];
     credit_msgs++;
+    if (!in_turn) hit("credit_out_of_turn");
+    if (m.ack) hit("ack_sent");
     if (m.resync) begin
+      hit("resync_sent");
       if (m.ack) fail(name, $sformatf("CREDIT to %0d with both ACK and RESYNC", s));
       if (now - rx_resync_at[s] < cfg.refresh - 1)
         fail(name, $sformatf("RESYNC to %0d %0d cycles after the last, refresh period %0d",
@@ -464,6 +487,7 @@ class fab_model;
       T_STATUS: begin
         if (!cfg.peer_enable[m.src]) return;
         if (m.init) begin
+          if (rx_up[m.src]) hit("restart_of_up_flow");
           sb.flush(m.src, cfg.node_id);
           rx_up[m.src] = 1;
           rx_status[m.src].delete();
@@ -489,6 +513,9 @@ class fab_model;
 
   function void credit_in(msg_t m);
     int d = m.src;
+    if (last_credit_in_at[d] == now) hit("two_credits_one_source");
+    last_credit_in_at[d] = now;
+    if (m.resync) hit("resync_taken");
     if (m.resync) return;
     if (m.ack && (tx_state[d] == S_INIT || tx_state[d] == S_WAIT)) begin
       if (tx_state[d] == S_INIT) tx_ack_at[d] = now;
@@ -518,6 +545,8 @@ class fab_model;
     count(C_RX_DELIVERED, src);
     seq = sb.deliver(src, cfg.node_id, data, eop, name);
     if (seq < 0) return;
+    if (seq == 16'hffff) hit("expected_wrap");
+    if (diff16(seq, rx_head[src]) != 0 && diff16(seq, rx_head[src]) < 32768) hit("gap_skipped");
     rx_head[src] = add16(seq, 1);
     log_event(src, seq, 1);
     if (arrived_at.exists(data)) begin
