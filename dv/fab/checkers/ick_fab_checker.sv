@@ -20,7 +20,6 @@ module ick_fab_checker #(
     input wire [`ICK_FAB_LANES*DATA_W-1:0]  s_tx_data,
     input wire [NUM_NODES-1:0]              m_credit,
     input wire [NUM_NODES-1:0]              m_dest_up,
-    input wire                              s_backlog_valid,
     input wire [NUM_LINKS-1:0]              m_link_valid,
     input wire [NUM_LINKS-1:0]              m_link_ready,
     input wire [NUM_LINKS*LINK_W-1:0]       m_link_word,
@@ -138,7 +137,7 @@ module ick_fab_checker #(
         reg [PULSE_W-1:0] next;
         next = outstanding_reg[d] + m_credit[d];
         for (l = 0; l < L; l = l + 1)
-          if (s_tx_valid[l] && s_tx_ready[l] && s_tx_dest[l*NODE_W +: NODE_W] == d && next != 0) next = next - 1'b1;
+          if (s_tx_valid[l] && s_tx_ready[l] && s_tx_dest[l*NODE_W +: NODE_W] == d[NODE_W-1:0] && next != 0) next = next - 1'b1;
         if (!m_dest_up[d]) next = {PULSE_W{1'b0}};
         outstanding_reg[d] <= next;
         over_window_reg[d] <= next > WINDOW;
@@ -158,6 +157,9 @@ module ick_fab_checker #(
 
   a_apb_ready_in_access: assert property (@(posedge pclk) disable iff (!presetn)
       s_apb_pready |-> s_apb_psel && s_apb_penable);
+
+  a_apb_rdata_known: assert property (@(posedge pclk) disable iff (!presetn)
+      s_apb_pready && !s_apb_pwrite |-> !$isunknown(s_apb_prdata));
 
   a_apb_error_with_ready: assert property (@(posedge pclk) disable iff (!presetn)
       s_apb_pslverr |-> s_apb_pready);

@@ -114,7 +114,6 @@ module tb_top;
       .s_tx_data      (s_tx_data),
       .m_credit       (m_credit),
       .m_dest_up      (m_dest_up),
-      .s_backlog_valid(s_backlog_valid),
       .m_link_valid   (m_link_valid),
       .m_link_ready   (m_link_ready),
       .m_link_word    (m_link_word),
