@@ -217,6 +217,9 @@ Specification. Figures are printed by each test on lines that begin with
                                        and late; only the lost cells counted LOST, none STALE
    fab_status_reorder          1       F3: two STATUS messages swapped; credits resume at once,    6.2
                                        not after a refresh period
+   fab_stale_ack_after_reset   1       Protocol model case 1: core reset just after the block's    3.4, 6.1
+                                       INIT leaves, the ACK held for the maximum delay and dropped
+                                       while quiet; the flow comes up through a new INIT
    fab_two_cells_one_credit    1       Two cells to one destination in one cycle with one credit   7.1, 12
                                        left: lane 0 sent, lane 1 NO_CREDIT and the sticky flag
    fab_two_credits_one_cycle   1       Two CREDITs for one destination on two links in one cycle   7.2, 12
@@ -240,9 +243,10 @@ Specification. Figures are printed by each test on lines that begin with
    ==========================  ======  ==========================================================  ========
 
 Findings F4 and F5 of the design review are covered by ``fab_credit_shares``,
-``fab_single_flow`` and the window checks of every test. The peer nodes take
-the same quiet time as the block plus 40 cycles, so that their first INIT
-finds the block active.
+``fab_single_flow`` and the window checks of every test. ``QUIET_TIME`` is 260
+cycles in the tests, more than twice the fabric's maximum delay of 120 cycles,
+as case 1 of the protocol model requires. The peer nodes take the block's
+quiet time plus 40 cycles, so that their first INIT finds the block active.
 
 5. Figures
 ==========

@@ -15,7 +15,8 @@ class fab_tests;
     dut        = env.ports[0];
     model      = env.models[0];
     self       = dut.cfg.node_id;
-    base_quiet = 200;
+    // more than twice the fabric's maximum delay of 120 cycles
+    base_quiet = 260;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -132,6 +133,7 @@ class fab_tests;
       "fab_restart_stale_credit": t_restart_stale_credit();
       "fab_late_sprayed_cells":   t_late_sprayed_cells();
       "fab_status_reorder":       t_status_reorder();
+      "fab_stale_ack_after_reset": t_stale_ack_after_reset();
       "fab_two_cells_one_credit": t_two_cells_one_credit();
       "fab_two_credits_one_cycle": t_two_credits_one_cycle();
       "fab_head_at_skip":         t_head_at_skip();
@@ -675,7 +677,7 @@ class fab_tests;
   // maximum delay, and only the lost one is counted LOST.
   task t_late_sprayed_cells();
     int p;
-    int timeout = 100;
+    int timeout = 130;
     env.fabric.delay_min = 20;
     env.fabric.delay_max = 80;
     start(1, timeout);
@@ -725,6 +727,39 @@ class fab_tests;
       check(now - t0 < 300, $sformatf("credits resumed %0d cycles after the reordered STATUS", now - t0));
       check(slow.hits == 1 && fast.hits == 1, "STATUS messages were not reordered");
       env.cycles(refresh / 2);
+    end
+    finish();
+  endtask
+
+  // Model case 1: the block is reset just after its INIT leaves, and the
+  // peer's ACK to that INIT is held for the fabric's maximum delay. It must
+  // arrive while the block is quiet and be dropped, and the flow must come
+  // up only through the ACK to a new INIT.
+  task t_stale_ack_after_reset();
+    int p;
+    start(1);
+    p = peer_id(0);
+    for (int round = 0; round < 2; round++) begin
+      fab_fault hold;
+      longint d0;
+      env.reset_dut(0);
+      env.configure(0);
+      while (model.tx_state[p] != S_INIT) env.cycles(1);
+      hold = new(T_CREDIT, p, self, F_DELAY, env.fabric.max_delay());
+      hold.ack = 1;
+      env.fabric.add_fault(hold);
+      env.reset_dut(0);
+      check(hold.hits == 0, "the ACK left before the reset");
+      while (hold.hits == 0) env.cycles(1);
+      hold.count = 0;
+      env.configure(0);
+      env.wait_up(name, up_limit(dut.cfg.refresh));
+      d0 = env.sb.delivered[self][p];
+      dut.queued[p] += 20;
+      env.cycles(600);
+      check(env.sb.delivered[self][p] >= d0 + 20, "cells of the new flow not delivered");
+      check(diff16(model.st_number[p], peer(0).rx_number[self]) < 8,
+            $sformatf("peer took STATUS number %0d, block sent %0d", peer(0).rx_number[self], model.st_number[p]));
     end
     finish();
   endtask
