@@ -494,6 +494,8 @@ class fab_model;
           status_taken(m);
         end else if (rx_up[m.src] && (!rx_number_seen[m.src] || newer(m.number, rx_number[m.src]))) begin
           status_taken(m);
+          // every number below the sent count is known to be sent
+          log_event(m.src, m.sent, 0);
         end
       end
       T_CREDIT: credit_in(m);

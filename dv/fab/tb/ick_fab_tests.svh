@@ -467,8 +467,9 @@ class fab_tests;
   // ---------------------------------------------------------------------------
   // Recovery
   // ---------------------------------------------------------------------------
-  // A gap becomes known when a later cell of the flow is taken from a link;
-  // its skip shows as the release of the next cell that was stored.
+  // A gap becomes known when a later cell of the flow, or a STATUS with a
+  // newer sent count, is taken from a link; its skip shows as the release of
+  // the next cell that was stored.
   task t_loss_recovery();
     int src;
     int timeout = 200;
@@ -1084,9 +1085,14 @@ class fab_tests;
     check(done && !err && v == ID_VALUE, $sformatf("first read after APB reset: %08h error %0d", v, err));
     // access while the core is in reset
     dut.vif.rst_n <= 0;
-    env.cycles(4);
+    env.cycles(1);
+    env.sb.flush_node(self);
+    model.reset();
+    dut.clear_upstream();
+    env.cycles(3);
     dut.apb.read(R_ID, v, 1);
     check(v == 0, "read in core reset returned data");
+    model.reset();
     dut.vif.rst_n <= 1;
     env.cycles(2);
     env.configure(0);
