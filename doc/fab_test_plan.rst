@@ -175,72 +175,74 @@ Specification. Figures are printed by each test on lines that begin with
 
 .. table:: Tests
 
-   ==========================  ======  ==========================================================  ========
-   Test                        Seeds   Checks                                                      Section
-   ==========================  ======  ==========================================================  ========
-   fab_env_selftest            1       Four peer nodes through a lossy fabric with a peer reset,   none
-                                       without the block: order, loss and LOST counts
-   fab_smoke                   1, 2    Four peers, light traffic both ways; node 5 in seed 2       4 to 9
-   fab_random                  1 to 3  Eight peers, loss, check errors, lost and repeated control  6, 8
-                                       messages, link and consumer backpressure, on/off sources;
-                                       seed 3 at ``WINDOW`` 16
-   fab_system                  1, 2    Four blocks, every flow end to end with loss and repeats;   13
-                                       seed 2 sends most cells to one block
-   fab_system_reset            1       Four blocks, two of them reset and configured again under   3.2, 6.4
-                                       traffic; every flow end to end
-   fab_tx_full_rate            1       Both lanes accept on every cycle, random destinations       4.2, 13
-   fab_rx_rate                 1       Eight saturating sources, receive lanes busy at least 99%   13
-   fab_latency                 1       Lane to link at most 4, link to lane at most 8, CREDIT to   13
-                                       first pulse at most 6 cycles
-   fab_credit_shares           1       Weights 1:2:4:8 at 1.5 cells per cycle, shares within 2%    9.1, 13
-                                       of the weight shares over 20,000 cycles
-   fab_rate_accuracy           1       RATE 256 and 384, delivered rate within 1%                  9.1, 13
-   fab_single_flow             1       One flow alone delivers at least 0.95 cells per cycle       13
-   fab_no_window_drop          1, 2    Saturating bursts, repeated control messages and consumer   8.2, 13
-                                       stalls; no OUT_OF_WINDOW anywhere; seed 2 at ``WINDOW`` 16
-   fab_loss_recovery           1       Six lost cells, each skipped no earlier than the timeout    8.3, 13
-                                       and within twice the timeout plus 8 cycles of its gap
-                                       being known
-   fab_control_loss            1       A lost STATUS and CREDIT in each direction healed within    9.2, 13
-                                       one refresh period
-   fab_link_down               1       Links 1 and 3 down in turn under traffic with link          4.5
-                                       backpressure, then link 2 disabled by ``LINK_ENABLE``:
-                                       discards counted and flagged, nothing sent on a disabled
-                                       link
-   fab_peer_reset              1       Two peers reset under traffic, flows up again within two    6.4, 13
-                                       quiet times plus two refresh periods
-   fab_peer_disable            1       A peer disabled and enabled again under traffic: flows      6.1, 6.2
-                                       down at once, no credits meanwhile, flows up again
-   fab_restart_stale_credit    1       F1: CREDITs of the old flow held past the ACK of three      6.3
-                                       peer restarts, no OUT_OF_WINDOW
-   fab_late_sprayed_cells      1       F2: one cell lost and the following ones alternately fast   8.3
-                                       and late; only the lost cells counted LOST, none STALE
-   fab_status_reorder          1       F3: two STATUS messages swapped; credits resume at once,    6.2
-                                       not after a refresh period
-   fab_stale_ack_after_reset   1       Protocol model case 1: core reset just after the block's    3.4, 6.1
-                                       INIT leaves, the ACK held for the maximum delay and dropped
-                                       while quiet; the flow comes up through a new INIT
-   fab_two_cells_one_credit    1       Two cells to one destination in one cycle with one credit   7.1, 12
-                                       left: lane 0 sent, lane 1 NO_CREDIT and the sticky flag
-   fab_two_credits_one_cycle   1       Two CREDITs for one destination on two links in one cycle   7.2, 12
-                                       beside transmits to it, in both orders
-   fab_head_at_skip            1       A head arriving around the cycle its skip comes due:        8.3, 12
-                                       released, or counted LOST and STALE, never both
-   fab_same_bank_arrivals      1       Two arrivals of one source in one bank in one cycle, and    10, 12
-                                       two copies of one number: one DUPLICATE each
-   fab_flush_at_release        1       Restart INITs arriving as the consumer lets the window go:  12
-                                       every stored cell delivered or dropped once
-   fab_count_wrap              1       Over 65,536 cells each way through one flow                 5.2
-   fab_restart_with_window     1       Restart while the window holds cells, RX_RESTART exact      6.2, 12
-   fab_stalled_consumer        1, 2    Stalled consumer fills every window, credits stop, no loss  8.4
-   fab_reset_full_windows      1       Core reset with every window holding cells, flows restart   3.2
-   fab_apb_reset               1       APB reset in mid-transfer under traffic                     3.3
-   fab_first_access            1       An access in the first cycle after each reset, and in reset 3.2, 11.5
-   fab_register_map            1       Reset values, access types, strobes, refused writes,        11
-                                       unmapped offsets, counter clear
-   fab_header_errors           1       Words with type 0, another destination or the own source    8.1
-                                       dropped and counted per link
-   ==========================  ======  ==========================================================  ========
+   ==============================  ======  ==========================================================  ========
+   Test                            Seeds   Checks                                                      Section
+   ==============================  ======  ==========================================================  ========
+   fab_env_selftest                1       Four peer nodes through a lossy fabric with a peer reset,   none
+                                           without the block: order, loss and LOST counts
+   fab_smoke                       1, 2    Four peers, light traffic both ways; node 5 in seed 2       4 to 9
+   fab_random                      1 to 3  Eight peers, loss, check errors, lost and repeated control  6, 8
+                                           messages, link and consumer backpressure, on/off sources;
+                                           seed 3 at ``WINDOW`` 16
+   fab_system                      1, 2    Four blocks, every flow end to end with loss and repeats;   13
+                                           seed 2 sends most cells to one block
+   fab_system_reset                1       Four blocks, two of them reset and configured again under   3.2, 6.4
+                                           traffic; every flow end to end
+   fab_tx_full_rate                1       Both lanes accept on every cycle, random destinations       4.2, 13
+   fab_rx_rate                     1       Eight saturating sources, receive lanes busy at least 99%   13
+   fab_latency                     1       Lane to link at most 4, link to lane at most 8, CREDIT to   13
+                                           first pulse at most 6 cycles
+   fab_credit_shares               1       Weights 1:2:4:8 at 1.5 cells per cycle, shares within 2%    9.1, 13
+                                           of the weight shares over 20,000 cycles
+   fab_rate_accuracy               1       RATE 256 and 384, delivered rate within 1%                  9.1, 13
+   fab_single_flow                 1       One flow alone delivers at least 0.95 cells per cycle       13
+   fab_no_window_drop              1, 2    Saturating bursts, repeated control messages and consumer   8.2, 13
+                                           stalls; no OUT_OF_WINDOW anywhere; seed 2 at ``WINDOW`` 16
+   fab_loss_recovery               1       Six lost cells, each skipped no earlier than the timeout    8.3, 13
+                                           and within twice the timeout plus 8 cycles of its gap
+                                           being known
+   fab_control_loss                1       A lost STATUS and CREDIT in each direction healed within    9.2, 13
+                                           one refresh period
+   fab_link_down                   1       Links 1 and 3 down in turn under traffic with link          4.5
+                                           backpressure, then link 2 disabled by ``LINK_ENABLE``:
+                                           discards counted and flagged, nothing sent on a disabled
+                                           link
+   fab_peer_reset                  1       Two peers reset under traffic, flows up again within two    6.4, 13
+                                           quiet times plus two refresh periods
+   fab_peer_disable                1       A peer disabled and enabled again under traffic: flows      6.1, 6.2
+                                           down at once, no credits meanwhile, flows up again
+   fab_restart_stale_credit        1       F1: CREDITs of the old flow held past the ACK of three      6.3
+                                           peer restarts, no OUT_OF_WINDOW
+   fab_late_sprayed_cells          1       F2: one cell lost and the following ones alternately fast   8.3
+                                           and late; only the lost cells counted LOST, none STALE
+   fab_status_reorder              1       F3: two STATUS messages swapped; credits resume at once,    6.2
+                                           not after a refresh period
+   fab_stale_ack_after_reset       1       Protocol model case 1: core reset just after the block's    3.4, 6.1
+                                           INIT leaves, the ACK held for the maximum delay and dropped
+                                           while quiet; the flow comes up through a new INIT
+   fab_two_cells_one_credit        1       Two cells to one destination in one cycle with one credit   7.1, 12
+                                           left: lane 0 sent, lane 1 NO_CREDIT and the sticky flag
+   fab_two_credits_one_cycle       1       Two CREDITs for one destination on two links in one cycle   7.2, 12
+                                           beside transmits to it, in both orders
+   fab_head_at_skip                1       A head arriving around the cycle its skip comes due:        8.3, 12
+                                           released, or counted LOST and STALE, never both
+   fab_same_bank_arrivals          1       Two arrivals of one source in one bank in one cycle, and    10, 12
+                                           two copies of one number: one DUPLICATE each
+   fab_flush_at_release            1       Restart INITs arriving as the consumer lets the window go:  12
+                                           every stored cell delivered or dropped once
+   fab_count_wrap                  1       Over 65,536 cells each way through one flow                 5.2
+   fab_restart_with_window         1       Restart while the window holds cells, RX_RESTART exact      6.2, 12
+   fab_restart_stalled_consumer    1       P1: restarts while cells wait behind a stalled consumer,    6.2, 12
+                                           the consumer let go around the INIT; no STALE, no LOST
+   fab_stalled_consumer            1, 2    Stalled consumer fills every window, credits stop, no loss  8.4
+   fab_reset_full_windows          1       Core reset with every window holding cells, flows restart   3.2
+   fab_apb_reset                   1       APB reset in mid-transfer under traffic                     3.3
+   fab_first_access                1       Accesses in the first cycle after each reset and in reset   3.2, 11.5
+   fab_register_map                1       Reset values, access types, strobes, refused writes,        11
+                                           unmapped offsets, counter clear
+   fab_header_errors               1       Words with type 0, another destination or the own source    8.1
+                                           dropped and counted per link
+   ==============================  ======  ==========================================================  ========
 
 Findings F4 and F5 of the design review are covered by ``fab_credit_shares``,
 ``fab_single_flow`` and the window checks of every test. ``QUIET_TIME`` is 260

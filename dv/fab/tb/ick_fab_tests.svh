@@ -141,6 +141,7 @@ class fab_tests;
       "fab_flush_at_release":     t_flush_at_release();
       "fab_count_wrap":           t_count_wrap();
       "fab_restart_with_window":  t_restart_with_window();
+      "fab_restart_stalled_consumer": t_restart_stalled_consumer();
       "fab_stalled_consumer":     t_stalled_consumer();
       "fab_reset_full_windows":   t_reset_full_windows();
       "fab_apb_reset":            t_apb_reset();
@@ -993,6 +994,35 @@ class fab_tests;
     figure("cells dropped by the restart", real'(v), "cells", "> 0");
     check(v > 0 && longint'(v) == env.sb.flushed[p][self],
            $sformatf("RX_RESTART %0d, cells dropped %0d", v, env.sb.flushed[p][self]));
+  endtask
+
+  // A restart while cells of the flow wait behind a stalled consumer, some of
+  // them already chosen for a lane: the consumer is let go at several points
+  // around the INIT's arrival. The new flow must start at the head after every
+  // chosen cell, so none of its cells is dropped as STALE.
+  task t_restart_stalled_consumer();
+    int p;
+    start(1, 200, 300);
+    p = peer_id(0);
+    env.peers[0].traffic.mode[self] = U_SATURATE;
+    env.cycles(800);
+    for (int x = -6; x <= 6; x += 3) begin
+      fab_fault f = new(T_STATUS, p, self, F_DELAY, 40);
+      f.init = 1;
+      dut.rx_stall = 1;
+      env.cycles(150);
+      env.peers[0].tx_down(self);
+      env.sb.flush(p, self);
+      env.fabric.add_fault(f);
+      while (f.hits == 0) env.cycles(1);
+      env.cycles(40 + x);
+      dut.rx_stall = 0;
+      env.cycles(800);
+    end
+    finish(20000, 0);
+    env.check_counter(0, C_RX_STALE, p, 0);
+    env.check_counter(0, C_RX_LOST, p, 0);
+    env.check_counter(0, C_RX_OUT_OF_WINDOW, p, 0);
   endtask
 
   // A stalled consumer fills every window; credits stop and no cell is lost
