@@ -218,7 +218,7 @@ Specification. Figures are printed by each test on lines that begin with
    fab_status_reorder              1       F3: two STATUS messages swapped; credits resume at once,    6.2
                                            not after a refresh period
    fab_stale_ack_after_reset       1       Protocol model case 1: core reset just after the block's    3.4, 6.1
-                                           INIT leaves, the ACK held for the maximum delay and dropped
+                                           INIT leaves, the ACK held for the maximum delay, dropped 
                                            while quiet; the flow comes up through a new INIT
    fab_two_cells_one_credit        1       Two cells to one destination in one cycle with one credit   7.1, 12
                                            left: lane 0 sent, lane 1 NO_CREDIT and the sticky flag
