@@ -7,7 +7,8 @@ module ick_core_checker #(
 `include "ick_params.vh"
     ,
     parameter DEQ_BOUND = 0,
-    parameter STREAM_CHECKS = 0
+    parameter STREAM_CHECKS = 0,
+    parameter CELL_WALK = 1
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -451,8 +452,6 @@ module ick_core_checker #(
   // ---------------------------------------------------------------------------
   // These tie the model to itself, so an induction step can start only from
   // a model state that a run can reach.
-  localparam COUNT_CHECK_CELLS = 4096;
-
   reg [COUNT_W-1:0] held_total;
   reg               copies_match;
   reg               releases_held;
@@ -462,28 +461,9 @@ module ick_core_checker #(
   wire [3:0]          release_valid = {release_d2, release_d1};
 
   always_comb begin
-    integer pointer;
-    integer p;
     integer entry;
     integer other;
-    reg [COPY_W-1:0] ports_left;
     reg [CELL_W-1:0] entry_cell;
-    held_total   = {COUNT_W{1'b0}};
-    copies_match = 1'b1;
-
-    // The walk over every cell is left out above the layout size, where it
-    // would dominate the simulation time of each cycle.
-    if (NUM_CELLS > COUNT_CHECK_CELLS) held_total = held_count;
-    else begin
-      for (pointer = 0; pointer < NUM_CELLS; pointer = pointer + 1) begin
-        held_total = held_total + held[pointer];
-        ports_left = {COPY_W{1'b0}};
-        for (p = 0; p < NUM_PORTS; p = p + 1) ports_left = ports_left + pending[pointer*NUM_PORTS+p];
-        if (held[pointer] && (cell_left[pointer] != ports_left || cell_left[pointer] > cell_copies[pointer]))
-          copies_match = 1'b0;
-      end
-    end
-
     releases_held     = 1'b1;
     releases_distinct = 1'b1;
     for (entry = 0; entry < 4; entry = entry + 1) begin
@@ -495,6 +475,102 @@ module ick_core_checker #(
           releases_distinct = 1'b0;
     end
   end
+
+  generate
+    if (CELL_WALK) begin : g_cell_walk
+      // Every cell, every cycle, as the proofs need
+      always_comb begin
+        integer pointer;
+        integer p;
+        reg [COPY_W-1:0] ports_left;
+        held_total   = {COUNT_W{1'b0}};
+        copies_match = 1'b1;
+        for (pointer = 0; pointer < NUM_CELLS; pointer = pointer + 1) begin
+          held_total = held_total + held[pointer];
+          ports_left = {COPY_W{1'b0}};
+          for (p = 0; p < NUM_PORTS; p = p + 1) ports_left = ports_left + pending[pointer*NUM_PORTS+p];
+          if (held[pointer] && (cell_left[pointer] != ports_left || cell_left[pointer] > cell_copies[pointer]))
+            copies_match = 1'b0;
+        end
+      end
+    end else begin : g_cell_changes
+      // -----------------------------------------------------------------------
+      // Cells changed by each edge
+      // -----------------------------------------------------------------------
+      // A run from reset gives the same totals as the walk when only the
+      // cells written at each edge are looked at again. An edge writes at
+      // most six: two releases, two grants and two dequeues. Their held bit
+      // and copy rule from before the edge are kept, and the totals move by
+      // the difference. This does not hold for an induction step, which can
+      // start from any state.
+      localparam CHANGES = 3 * L;
+
+      wire [CHANGES*CELL_W-1:0] next_cell  = {m_deq_cell, m_grant_cell, release_cell_d2};
+      wire [CHANGES-1:0]        next_write = live ? {m_deq_valid, grant_fire, release_d2} : {CHANGES{1'b0}};
+
+      reg  [CHANGES-1:0]        written;
+      reg  [CHANGES*CELL_W-1:0] written_cell;
+      reg  [CHANGES-1:0]        written_held;
+      reg  [CHANGES-1:0]        written_broken;
+      reg  [COUNT_W-1:0]        held_sum;
+      reg  [COUNT_W-1:0]        broken_sum;
+
+      // Held bit and broken copy rule of the cells about to be written
+      // (low half) and of the cells just written (high half)
+      wire [2*CHANGES*CELL_W-1:0] look_cell = {written_cell, next_cell};
+      reg  [2*CHANGES-1:0]        look_held;
+      reg  [2*CHANGES-1:0]        look_broken;
+      reg  [COUNT_W-1:0]          broken_total;
+
+      always_comb begin
+        integer look;
+        integer change;
+        integer other;
+        integer pointer;
+        integer p;
+        reg first;
+        reg [COPY_W-1:0] ports_left;
+        for (look = 0; look < 2 * CHANGES; look = look + 1) begin
+          pointer    = look_cell[look*CELL_W+:CELL_W];
+          ports_left = {COPY_W{1'b0}};
+          for (p = 0; p < NUM_PORTS; p = p + 1) ports_left = ports_left + pending[pointer*NUM_PORTS+p];
+          look_held[look]   = held[pointer];
+          look_broken[look] = held[pointer] &&
+                              (cell_left[pointer] != ports_left || cell_left[pointer] > cell_copies[pointer]);
+        end
+
+        held_total   = held_sum;
+        broken_total = broken_sum;
+        for (change = 0; change < CHANGES; change = change + 1) begin
+          first = 1'b1;
+          for (other = 0; other < change; other = other + 1)
+            if (written[other] && written_cell[other*CELL_W+:CELL_W] == written_cell[change*CELL_W+:CELL_W])
+              first = 1'b0;
+          if (written[change] && first) begin
+            held_total   = held_total + look_held[CHANGES+change] - written_held[change];
+            broken_total = broken_total + look_broken[CHANGES+change] - written_broken[change];
+          end
+        end
+        copies_match = (broken_total == {COUNT_W{1'b0}});
+      end
+
+      // A reset clears every held bit, and with it every broken rule
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          written    <= {CHANGES{1'b0}};
+          held_sum   <= {COUNT_W{1'b0}};
+          broken_sum <= {COUNT_W{1'b0}};
+        end else begin
+          written        <= next_write;
+          written_cell   <= next_cell;
+          written_held   <= look_held[CHANGES-1:0];
+          written_broken <= look_broken[CHANGES-1:0];
+          held_sum       <= held_total;
+          broken_sum     <= broken_total;
+        end
+      end
+    end
+  endgenerate
 
   a_model_held :
   assert property (@(posedge clk) !live || (held_total == held_count));
@@ -510,14 +586,18 @@ module ick_core_checker #(
   // ---------------------------------------------------------------------------
   // Copy counts on the dequeue stream and the release stream back to the free
   // cells. STREAM_CHECKS is set where the bind connects these nets.
-  reg  [L-1:0] copies_known;
-  wire [L-1:0] released = rel_valid & rel_last;
+  // The admitted copies are read into an unpacked array, which a simulator
+  // samples for the assertion in place of the whole cell_copies array.
+  reg  [COPY_W-1:0] deq_cell_copies [L];
+  reg  [L-1:0]      copies_known;
+  wire [L-1:0]      released = rel_valid & rel_last;
 
   always_comb begin
     integer i;
-    for (i = 0; i < L; i = i + 1)
-      copies_known[i] = !m_deq_valid[i] ||
-                        deq_copies[i*COPY_W+:COPY_W] == cell_copies[m_deq_cell[i*CELL_W+:CELL_W]];
+    for (i = 0; i < L; i = i + 1) begin
+      deq_cell_copies[i] = cell_copies[m_deq_cell[i*CELL_W+:CELL_W]];
+      copies_known[i]    = !m_deq_valid[i] || deq_copies[i*COPY_W+:COPY_W] == deq_cell_copies[i];
+    end
   end
 
   wire release_matched = (released == release_d2) &&

@@ -175,14 +175,16 @@ module tb_top;
 
   // Bound parameters are taken from the ick_tm instance. The specification's
   // dequeue bound holds only in a block of at most two ports with one class
-  // each, so it is checked there alone.
+  // each, so it is checked there alone. The model invariants follow the cells
+  // that change instead of walking every cell each cycle.
   bind ick_tm ick_core_checker #(
       .NUM_PORTS    (NUM_PORTS),
       .NUM_CLASSES  (NUM_CLASSES),
       .NUM_CELLS    (NUM_CELLS),
       .DESC_PER_POOL(DESC_PER_POOL),
       .DEQ_BOUND    ((NUM_PORTS <= 2 && NUM_CLASSES == 1) ? 30 : 0),
-      .STREAM_CHECKS(1)
+      .STREAM_CHECKS(1),
+      .CELL_WALK    (0)
   ) u_core_checker (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -191,11 +191,6 @@ reason.
   port walks. The queue manager's own order is proved without a bound
   (`make formal-long`), and in simulation the same checks run in every
   top-level test.
-- The core checker's count invariants (`a_model_held`, `a_model_copies`)
-  walk every cell in every cycle, so they are left out above 4,096 cells,
-  where they would dominate the simulation time. The six runs at the product
-  size check the other properties only. The whole-block proof and every
-  run at 4,096 cells or fewer check them.
 - No test reads `PAUSE_STATE`, and the model does not predict it. The pause
   vector is checked at the `m_pause` port only.
 - The APB clock must be no faster than the core clock, because the crossing
