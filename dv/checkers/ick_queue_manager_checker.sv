@@ -98,18 +98,38 @@ module ick_queue_manager_checker #(
   wire [QUEUE_W-1:0] look_1 = ({1'b0, app_queue_1} < QUEUES) ? app_queue_1 : '0;
   wire [  SEQ_W-1:0] offset_0 = app_seq_0 - depart_model[look_0*SEQ_W+:SEQ_W];
   wire [  SEQ_W-1:0] offset_1 = app_seq_1 - depart_model[look_1*SEQ_W+:SEQ_W];
-  wire fresh_0 = !held[slot(look_0, app_seq_0[CELL_W-1:0])];
-  wire fresh_1 = !held[slot(look_1, app_seq_1[CELL_W-1:0])];
 
   // The last number of each queue and origin lane, while it is still held
   wire [SEQ_W-1:0] last_0 = last_seq[(look_0*L+app_lane[0])*SEQ_W+:SEQ_W];
   wire [SEQ_W-1:0] last_1 = last_seq[(look_1*L+app_lane[1])*SEQ_W+:SEQ_W];
   wire [SEQ_W-1:0] last_offset_0 = last_0 - depart_model[look_0*SEQ_W+:SEQ_W];
   wire [SEQ_W-1:0] last_offset_1 = last_1 - depart_model[look_1*SEQ_W+:SEQ_W];
-  wire last_held_0 = last_valid[look_0*L+app_lane[0]] && (last_offset_0 < WINDOW) &&
-      held[slot(look_0, last_0[CELL_W-1:0])];
-  wire last_held_1 = last_valid[look_1*L+app_lane[1]] && (last_offset_1 < WINDOW) &&
-      held[slot(look_1, last_1[CELL_W-1:0])];
+
+  // Held bits that the properties read are looked up here, so that a
+  // simulator samples these bits for the assertions rather than copying the
+  // whole held array on every edge. The lane bits are kept in an unpacked
+  // array because a packed one is folded back into the assertions.
+  wire [4*QUEUE_W-1:0]  lane_queue = {look_1, look_0, look_1, look_0};
+  wire [4*CELL_W-1:0]   lane_low = {last_1[CELL_W-1:0], last_0[CELL_W-1:0],
+                                    app_seq_1[CELL_W-1:0], app_seq_0[CELL_W-1:0]};
+  reg                   lane_held [4];
+  reg  [NUM_QUEUES-1:0] next_held;
+  reg  [  NUM_SUBQ-1:0] head_held;
+
+  always_comb begin
+    integer entry;
+    for (entry = 0; entry < 4; entry = entry + 1)
+      lane_held[entry] = held[slot(lane_queue[entry*QUEUE_W+:QUEUE_W], lane_low[entry*CELL_W+:CELL_W])];
+    for (entry = 0; entry < NUM_QUEUES; entry = entry + 1)
+      next_held[entry] = held[slot(QUEUE_W'(entry), depart_model[entry*SEQ_W+:CELL_W])];
+    for (entry = 0; entry < NUM_SUBQ; entry = entry + 1)
+      head_held[entry] = held[slot(QUEUE_W'(entry / 4), head_entry[entry][DESC_W+:CELL_W])];
+  end
+
+  wire fresh_0 = !lane_held[0];
+  wire fresh_1 = !lane_held[1];
+  wire last_held_0 = last_valid[look_0*L+app_lane[0]] && (last_offset_0 < WINDOW) && lane_held[2];
+  wire last_held_1 = last_valid[look_1*L+app_lane[1]] && (last_offset_1 < WINDOW) && lane_held[3];
   wire same_lane = (app_queue_0 == app_queue_1) && (app_lane[0] == app_lane[1]);
 
   wire [L-1:0] rm_fire = rm_valid;
@@ -246,11 +266,8 @@ module ick_queue_manager_checker #(
   genvar queue;
   generate
     for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue
-      wire [CELL_W-1:0] next_index = depart_model[queue*SEQ_W+:CELL_W];
-      wire next_held = held[slot(QUEUE_W'(queue), next_index)];
-
       a_ready_held :
-      assert property (@(posedge clk) !live || !q_ready[queue] || next_held);
+      assert property (@(posedge clk) !live || !q_ready[queue] || next_held[queue]);
 
       // -----------------------------------------------------------------------
       // Departure numbers and readiness
@@ -277,7 +294,6 @@ module ick_queue_manager_checker #(
     for (queue = 0; queue < NUM_SUBQ; queue = queue + 1) begin : g_subq
       wire [SEQ_W-1:0] head_seq = head_entry[queue][DESC_W+:SEQ_W];
       wire [SEQ_W-1:0] head_offset = head_seq - depart_model[(queue/4)*SEQ_W+:SEQ_W];
-      wire head_held = held[slot(QUEUE_W'(queue / 4), head_seq[CELL_W-1:0])];
 
       a_empty_at_tail :
       assert property (@(posedge clk) !live || (empty[queue] == (head_desc[queue] == tail[queue])));
@@ -287,7 +303,7 @@ module ick_queue_manager_checker #(
 
       a_head_held :
       assert property (@(posedge clk) !live || !head_valid[queue] ||
-                       ((head_offset < WINDOW) && head_held));
+                       ((head_offset < WINDOW) && head_held[queue]));
     end
 
     // -------------------------------------------------------------------------
