@@ -122,28 +122,14 @@ coverage:
 # -----------------------------------------------------------------------------
 # Formal proofs
 # -----------------------------------------------------------------------------
-# Each proof file of a folder runs into build/<folder>/<name>, and any result
-# other than PASS fails the target.
-run_proofs = proofs="$(wildcard $(1)/*.sby)"; \
-	test -n "$$proofs" || { echo "$(1): no proof in $(1)/"; exit 1; }; \
-	mkdir -p build/$(2); failed=0; \
-	for proof in $$proofs; do \
-	  name=$$(basename $$proof .sby); \
-	  if (cd $(1) && sby -f --prefix $(CURDIR)/build/$(2)/$$name $$name.sby) >build/$(2)/$$name.log 2>&1; then \
-	    echo "PASS   $$name"; \
-	  else \
-	    status=$$(grep -o 'DONE ([A-Z]*' build/$(2)/$$name.log | tail -n 1 | cut -c7- || true); \
-	    echo "FAIL   $$name $${status:-ERROR} (build/$(2)/$$name.log)"; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	test $$failed -eq 0
-
+# Every task of every proof file runs on its own, JOBS at a time, and any
+# result other than PASS fails the target.
 formal:
-	@$(call run_proofs,formal,formal)
+	@formal/run formal formal
 
 # Proofs too long for every landing, run for a release.
 formal-long:
-	@$(call run_proofs,formal/long,formal-long)
+	@formal/run formal/long formal-long
 
 # -----------------------------------------------------------------------------
 # Mutants
