@@ -326,6 +326,21 @@ class ick_apb;
     if (data != want) model.fail($sformatf("read %04h = %0d, expected %0d", addr, data, want));
   endtask
 
+  // PAUSE_STATE follows m_pause from cycle to cycle, so the read is compared
+  // with the model over the core cycles that the transfer spans
+  task read_pause(int word);
+    bit [31:0] data;
+    bit err;
+    bit done;
+    longint first = model.cycle + 1;
+    transfer(0, R_PAUSE_STATE + 4 * word, 0, 0, data, err, done);
+    if (!done) return;
+    if (err)
+      model.fail($sformatf("read of PAUSE_STATE[%0d] completed with PSLVERR", word));
+    else
+      model.check_pause_read(word, data, first, model.cycle + 1);
+  endtask
+
   task write(int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     bit err;
     bit done;

@@ -72,7 +72,7 @@ class ick_cover;
         "pause_on_group", "pause_on_shared", "pause_on_desc",
         "pause_off_group", "pause_off_shared", "pause_off_desc", "lossy_lane_yield",
         "commit_refused", "core_reset_mid_traffic", "enq_first_ready_cycle",
-        "apb_reset_mid_traffic", "apb_first_cycle_access"};
+        "apb_reset_mid_traffic", "apb_first_cycle_access", "pause_state_set", "pause_state_moving"};
     foreach (fixed[i]) begin
       names.push_back(fixed[i]);
       hits[fixed[i]] = 0;
@@ -145,6 +145,7 @@ typedef struct {
 
 class ick_tm_model;
   localparam int LOSSY_SLOTS = 8;
+  localparam int PAUSE_LOG   = 256;
 
   ick_sizes    sizes;
   ick_cfg      shadow;
@@ -252,6 +253,15 @@ class ick_tm_model;
   bit [127:0] pause_expected;
   bit         pause_known;
 
+  // m_pause expected in each recent cycle, for PAUSE_STATE reads
+  bit [127:0] pause_log        [PAUSE_LOG];
+  longint     pause_log_cycle  [PAUSE_LOG];
+  longint     xon_dequeues;
+  longint     xon_own_dequeues;
+  longint     pause_reads;
+  longint     pause_reads_set;
+  longint     pause_reads_moving;
+
   bit        in_reset;
   bit        ready_seen;
   bit        presetn_last;
@@ -277,6 +287,7 @@ class ick_tm_model;
     cov            = new();
     counts         = new();
     visible        = new();
+    foreach (pause_log_cycle[i]) pause_log_cycle[i] = -1;
     core_reset();
   endfunction
 
@@ -371,6 +382,7 @@ class ick_tm_model;
         core_reset();
       end
       in_reset = 1;
+      log_pause(cycle + 1, 0);
       return;
     end
     if (in_reset) begin
@@ -388,6 +400,7 @@ class ick_tm_model;
       if (cycle - reset_release > sizes.init_bound)
         fail($sformatf("initialization still running %0d cycles after reset", cycle - reset_release));
       count_credits(s.credit, 0);
+      log_pause(cycle + 1, 0);
       return;
     end
 
@@ -509,7 +522,11 @@ class ick_tm_model;
           if (landed_release[g]) xon_on_release++;
           if (landed_release[g] && landed_charge[g]) xon_on_release_charge++;
           cover_pause("pause_off", xoff_cause[g]);
-          if (s.deq_valid != 0) cov.hit("xon_with_dequeue");
+          if (s.deq_valid != 0) begin
+            cov.hit("xon_with_dequeue");
+            xon_dequeues++;
+            if (dequeues_group(s, g)) xon_own_dequeues++;
+          end
         end
         xoff[g]       = 0;
         xoff_cause[g] = 0;
@@ -517,6 +534,53 @@ class ick_tm_model;
       pause_expected[g] = active.lossless[r] & xoff[g];
     end
     pause_known = 1;
+    log_pause(cycle + 1, pause_expected);
+  endfunction
+
+  function bit dequeues_group(ick_sample s, int g);
+    for (int i = 0; i < 2; i++)
+      if (s.deq_valid[i] && cell_pkt.exists(s.deq_cell[i]) && cell_pkt[s.deq_cell[i]].group == g) return 1;
+    return 0;
+  endfunction
+
+  function void log_pause(longint at, bit [127:0] value);
+    pause_log[at % PAUSE_LOG]       = value;
+    pause_log_cycle[at % PAUSE_LOG] = at;
+  endfunction
+
+  // The crossing does not fix the core cycle in which a read samples the
+  // pause vector, so a PAUSE_STATE word must equal m_pause in one of the
+  // cycles from the read's start to its completion.
+  function void check_pause_read(int word, bit [31:0] data, longint first, longint last);
+    bit [31:0] allowed [$];
+    bit        matched = 0;
+    string     values  = "";
+
+    if (last - first >= PAUSE_LOG) begin
+      fail($sformatf("PAUSE_STATE[%0d] read spans %0d cycles", word, last - first + 1));
+      return;
+    end
+    for (longint c = first; c <= last; c++) begin
+      bit [127:0] value = pause_log[c % PAUSE_LOG];
+      bit [31:0]  part  = value[32 * word +: 32];
+      if (pause_log_cycle[c % PAUSE_LOG] != c) begin
+        fail($sformatf("no pause prediction for cycle %0d", c));
+        return;
+      end
+      if (!(part inside {allowed})) allowed.push_back(part);
+      if (part == data) matched = 1;
+    end
+
+    pause_reads++;
+    if (data != 0) pause_reads_set++;
+    if (allowed.size() > 1) pause_reads_moving++;
+    if (data != 0) cov.hit("pause_state_set");
+    if (allowed.size() > 1 && matched) cov.hit("pause_state_moving");
+    if (!matched) begin
+      foreach (allowed[i]) values = {values, $sformatf(" %08h", allowed[i])};
+      fail($sformatf("PAUSE_STATE[%0d] = %08h, expected one of%s (cycles %0d to %0d)", word, data, values,
+                     first, last));
+    end
   endfunction
 
   function void cover_pause(string prefix, bit [2:0] causes);
@@ -1268,6 +1332,9 @@ class ick_tm_model;
         end else if (in_block(addr, R_GROUP_WM, num_groups, 'h4)) begin
           data = mark_group[(addr - 'h2800) / 4];
           dynamic = 1;
+        end else if (in_block(addr, R_PAUSE_STATE, pause_words(), 'h4)) begin
+          data = pause_expected[32 * ((addr - R_PAUSE_STATE) / 4) +: 32];
+          dynamic = 1;
         end else if (drop_counter(addr)) begin
           data = drop_count[(addr - R_DROP_COUNT) / DROP_STRIDE][(addr % DROP_STRIDE) / 4];
           dynamic = 1;
@@ -1276,6 +1343,10 @@ class ick_tm_model;
       end
     endcase
     return 1;
+  endfunction
+
+  function int pause_words();
+    return (num_groups + 31) / 32;
   endfunction
 
   // Causes 1 to C_LANE of each queue's block are mapped

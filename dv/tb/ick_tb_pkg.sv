@@ -113,6 +113,7 @@ package ick_tb_pkg;
   localparam int R_QUEUE_COUNT     = 'h2000;
   localparam int R_QUEUE_WM        = 'h2400;
   localparam int R_GROUP_WM        = 'h2800;
+  localparam int R_PAUSE_STATE     = 'h2C00;
   localparam int R_DROP_COUNT      = 'h4000;
   localparam int DROP_STRIDE       = 'h40;
   localparam int ID_VALUE          = 32'h49434B01;
