@@ -135,6 +135,7 @@ class ick_tests;
       "registers_commit":         registers_commit();
       "registers_live":           registers_live();
       "registers_counters":       registers_counters();
+      "registers_pause":          registers_pause();
       "random_start":             random_start();
       "review_reset_multicast":   review_reset_multicast();
       "review_bank_backpressure": review_bank_backpressure();
@@ -1184,13 +1185,14 @@ class ick_tests;
       addrs.push_back('h2400 + 4 * q);
       addrs.push_back('h2800 + 4 * q);
     end
+    for (int w = 0; w < model.pause_words(); w++) addrs.push_back(R_PAUSE_STATE + 4 * w);
     for (int q = 0; q < NQ; q++) for (int c = C_INVALID; c <= C_LANE; c++) addrs.push_back(drop_addr(q, c));
   endtask
 
   task registers_map();
     int addrs [$];
     int holes [] = '{'h0014, 'h001C, 'h0038, 'h0050, 'h00FC, 'h0120, 'h01FC, 'h0280, 'h02FC, 'h0340,
-                     'h0400, 'h0FFC, 'h1800, 'h1FFC, 'h2200, 'h23FC, 'h2600, 'h2A00, 'h3000, 'h4000,
+                     'h0400, 'h0FFC, 'h1800, 'h1FFC, 'h2200, 'h23FC, 'h2600, 'h2A00, 'h2C10, 'h3000, 'h4000,
                      'h4024, 'h403C, 'h4040, 'h4FE4, 'h5000, 'h5FC0, 'h5FE4, 'h5FFC, 'h6000, 'h8000,
                      'hFFFC};
     bit [31:0] data;
@@ -1331,6 +1333,56 @@ class ick_tests;
     read_drop_counts(0);
     read_drop_counts(8);
     finish(0);
+  endtask
+
+  // Lossless groups on all four pause words cross XOFF and XON while
+  // PAUSE_STATE is read
+  task registers_pause();
+    int lossy_past_xoff = 0;
+
+    env.pause_delay = 40;
+    env.start();
+    apb.write(R_HEADROOM_SIZE, 1600);
+    shared_size(env.sizes.num_cells - 1600);
+    for (int r = 2; r <= 5; r += 3) begin
+      apb.write(R_XOFF + 16 * r, 40);
+      apb.write(R_XON + 16 * r, 24);
+      apb.write(R_HEADROOM_LIMIT + 16 * r, 200);
+    end
+    apb.write(R_LOSSLESS, 8'h24);
+    env.commit();
+    env.traffic.mode       = T_SATURATE;
+    env.traffic.src_mask   = 16'h8421;
+    env.traffic.dst_mask   = 16'h00FF;
+    env.traffic.class_mask = 8'h25;
+    foreach (env.mac_period[p]) env.mac_period[p] = 8;
+    read_pause_words(40);
+
+    // Priority 5 lossy, so its groups pass XOFF unpaused, then lossless again
+    apb.write(R_LOSSLESS, 8'h04);
+    env.commit();
+    read_pause_words(40);
+    for (int src = 0; src < NP; src += 5) lossy_past_xoff += model.xoff[group_of(src, 5)];
+    apb.write(R_LOSSLESS, 8'h24);
+    env.commit();
+    read_pause_words(40);
+    env.drain();
+    read_pause_words(1);
+
+    $display("[registers_pause] %0d reads, %0d with a bit set, %0d over a change of their word",
+             model.pause_reads, model.pause_reads_set, model.pause_reads_moving);
+    $display("[registers_pause] %0d XON crossings, %0d with a dequeue, %0d with a dequeue of the group",
+             model.xon_events, model.xon_dequeues, model.xon_own_dequeues);
+    check(model.pause_reads_set > 0, "no PAUSE_STATE read returned a set bit");
+    check(model.pause_reads_set < model.pause_reads, "every PAUSE_STATE read returned a set bit");
+    check(model.pause_reads_moving > 0, "no PAUSE_STATE word changed during a read");
+    check(model.xon_own_dequeues > 0, "no XON crossing in a cycle with a dequeue of the group");
+    check(lossy_past_xoff > 0, "no lossy priority 5 group past XOFF before the commit");
+    finish(0);
+  endtask
+
+  task read_pause_words(int rounds);
+    repeat (rounds) for (int w = 0; w < model.pause_words(); w++) apb.read_pause(w);
   endtask
 
   // ===========================================================================
