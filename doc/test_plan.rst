@@ -38,7 +38,11 @@ compares the decision five cycles later. It follows every grant and dequeue,
 keeps the reference counts of the cells, and compares every observation net
 on every cycle with the counter changes delayed as the specification gives
 them. It evaluates the pause state of every group each cycle and compares
-``m_pause`` with it, and it predicts the value of every register read.
+``m_pause`` with it, and it predicts the value of every register read. The
+APB crossing does not fix the core cycle in which a read samples the block,
+so a ``PAUSE_STATE`` read taken during traffic must equal the model's pause
+vector in one of the core cycles from the start of the transfer to its
+completion.
 
 The scheduler's picks cannot be seen, so strict priority is checked against
 the pick rule of section 10.2. A packet that starts on a port was picked no
@@ -178,6 +182,12 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
                                         beside a lossless priority, with LANE drops, and a LANE
                                         counter cleared by a write and kept by a write without
                                         strobes
+   registers_pause            1         ``PAUSE_STATE`` read 484 times during lossless traffic on    8.1, 9.1,     Passes
+                                        groups of all four words, each read equal to the model's     9.3, 11
+                                        pause vector in a cycle of its transfer. The groups cross
+                                        XOFF and XON, at least one XON crossing falls in a cycle
+                                        with a dequeue, and commits mask and unmask a priority
+                                        whose groups are past XOFF
    random_start               1, 5      Two-state random start value in every flip-flop              3.2           Passes
    review_reset_multicast     1         Core reset while multicast cells have some copies sent,      3.2, 7        Passes
                                         those pointers granted again to multicast packets and
@@ -487,8 +497,8 @@ control output is unknown after reset, which the gate-level run of
 
 The cover points are the events that the requirements name. Each is a hit
 counter in the reference model, sampled from the ports and observation nets
-through the model's own state, except the two APB points, which are sampled
-on ``pclk``. Every top-level test prints the table of hits at its end. The
+through the model's own state. The two APB reset points are sampled on
+``pclk``, and the two ``PAUSE_STATE`` points when a read completes. Every top-level test prints the table of hits at its end. The
 cover points are listed below, with the section of the Interface
 Specification that names each event.
 
@@ -535,6 +545,8 @@ Specification that names each event.
    enq_first_ready_cycle        A descriptor accepted in the first ready cycle after a core reset   3.2
    apb_reset_mid_traffic        APB reset alone while the core carries traffic                      3.3
    apb_first_cycle_access       An APB transfer starting in the first cycle after an APB reset      3.3
+   pause_state_set              A ``PAUSE_STATE`` read returns a set bit                            8.1, 9.1
+   pause_state_moving           A ``PAUSE_STATE`` read whose word changes during the transfer       8.1, 9.1
    ===========================  ==================================================================  ========
 
 The point ``last_pointer_both_lanes`` cannot be reached at the top level. The

@@ -196,8 +196,10 @@ reason.
   where they would dominate the simulation time. The six runs at the product
   size check the other properties only. The whole-block proof and every
   run at 4,096 cells or fewer check them.
-- No test reads `PAUSE_STATE`, and the model does not predict it. The pause
-  vector is checked at the `m_pause` port only.
+- The specification does not fix the core cycle in which an APB read
+  samples the block. `registers_pause` therefore accepts a `PAUSE_STATE`
+  read that equals the model's pause vector in any core cycle of its
+  transfer (about 36 cycles), so a value a few cycles stale passes.
 - The APB clock must be no faster than the core clock, because the crossing
   relies on that to return to idle after an APB reset.
 - Two planted faults are waived because no test can see them: a reset value
