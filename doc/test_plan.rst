@@ -16,21 +16,25 @@ The top-level testbench is built from the parts below.
 
 .. table:: Top-level testbench parts
 
-   ===================  ===================  ====================================================
-   Part                 File                 Function
-   ===================  ===================  ====================================================
-   Top level            tb_top.sv            Clocks, pin packing, DUT, bound checker, watchdog
-   Interface            ick_tm_if.sv         Pins and observation nets, sized for the product
-   Traffic sources      ick_env.sv           Saturating, Bernoulli and on/off ingress ports
-   MAC model            ick_env.sv           Cell slots per port, one credit per freed slot
-   APB master           ick_env.sv           APB4 transfers on ``pclk``, checked on completion
-   Reference model      ick_model.sv         Admission, counters, grants, dequeues, pause
-   Cover points         ick_model.sv         Hit counters of section 4, printed per test
-   Tests                ick_tests.sv         Directed and random tests selected by ``+TEST``
-   Bound checker        ick_tm_checker.sv    Handshakes, decision latency, reset, pointer count
-   Bound checker        ick_core_checker.sv  Cell ownership and queue order against its own model,
-                                             shared with the whole-block proof
-   ===================  ===================  ====================================================
+   ===================  ===============================  ====================================================
+   Part                 File                             Function
+   ===================  ===============================  ====================================================
+   Top level            tb_top.sv                        Clocks, pin packing, DUT, bound checker, watchdog
+   Interface            ick_tm_if.sv                     Pins and observation nets, sized for the product
+   Traffic sources      ick_env.sv                       Saturating, Bernoulli and on/off ingress ports
+   MAC model            ick_env.sv                       Cell slots per port, one credit per freed slot
+   APB master           ick_env.sv                       APB4 transfers on ``pclk``, checked on completion
+   Reference model      ick_model.sv                     Admission, counters, grants, dequeues, pause
+   Cover points         ick_model.sv                     Hit counters of section 4, printed per test
+   Tests                ick_tests.sv                     Directed and random tests selected by ``+TEST``
+   Bound checker        ick_tm_checker.sv                Handshakes, decision latency, reset, pointer count
+   Bound checker        ick_core_checker.sv              Cell ownership and queue order against its own model,
+                                                         shared with the whole-block proof
+   Bound checker        ick_egress_walk_checker.sv       Each dequeued cell follows the walk of its port's
+                                                         removed descriptor, shared with the egress proof
+   Bound checker        ick_free_cells_chain_checker.sv  Link writes and completion first cells of each grant
+                                                         lane, shared with the grant-lane proof
+   ===================  ===============================  ====================================================
 
 The reference model is a transaction-level copy of the specification. It
 decides every accepted descriptor at its acceptance cycle, lane 0 first, and
@@ -640,7 +644,10 @@ the two dequeue lanes carry different ports by PDR. Dequeue ownership, copy
 counts and queue order are checked to 34 cycles, which takes in the first
 dequeue in cycle 33, and the dequeue bound to 54, so these rest beyond their
 depth on the simulation runs of the bound checker. The queue manager's own
-order is proved without a bound at 8 descriptors per pool. The dequeue
+order is proved without a bound at 8 descriptors per pool, and so are the
+egress walk and the grant lanes' link writes and completions, whose bound
+checkers run in every top-level test and in the egress and free-cell unit
+tests. The dequeue
 bound of the interface specification (30 cycles, section 10.3) holds only
 at two ports with one class each, so the proof and the top-level runs at
 that size set it, and the other runs leave it off.
