@@ -34,6 +34,8 @@ The top-level testbench is built from the parts below.
                                                          removed descriptor, shared with the egress proof
    Bound checker        ick_free_cells_chain_checker.sv  Link writes and completion first cells of each grant
                                                          lane, shared with the grant-lane proof
+   Bound checker        ick_multicast_fanout_checker.sv  Each completion appended once at every port of its
+                                                         bitmap, shared with the fan-out check
    ===================  ===============================  ====================================================
 
 The reference model is a transaction-level copy of the specification. It
@@ -645,9 +647,10 @@ counts and queue order are checked to 34 cycles, which takes in the first
 dequeue in cycle 33, and the dequeue bound to 54, so these rest beyond their
 depth on the simulation runs of the bound checker. The queue manager's own
 order is proved without a bound at 8 descriptors per pool, and so are the
-egress walk and the grant lanes' link writes and completions, whose bound
-checkers run in every top-level test and in the egress and free-cell unit
-tests. The dequeue
+egress walk and the grant lanes' link writes and completions. The
+multicast fan-out into queue appends is checked to 11 cycles. The bound
+checkers of these three run in every top-level test and in the unit tests
+of their units. The dequeue
 bound of the interface specification (30 cycles, section 10.3) holds only
 at two ports with one class each, so the proof and the top-level runs at
 that size set it, and the other runs leave it off.

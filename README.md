@@ -83,7 +83,7 @@ options are kept in `tools/`, whose README gives the tool of each step.
 | `make test` | Every unit and top-level test on fixed seeds in the simulator |
 | `make elab` | Elaboration check for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs |
-| `make formal-long` | SymbiYosys proofs that run about 35 minutes, for a release |
+| `make formal-long` | SymbiYosys proofs that run about 40 minutes, for a release |
 | `make coverage` | The same tests under Verilator with line and branch coverage |
 | `make mutants` | Planted faults applied to copies and run against their tests |
 | `make synth` | Synthesis at product size (32,768 cells) and layout size (4,096 cells) |
@@ -116,7 +116,7 @@ cells, all 128 queues) unless a test sets the product size.
 | Test suite | every test passes | 241 passed, 0 failed, 4 known failures | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | 99.8% of lines (1,598 of 1,602) and 99.7% of branches (1,399 of 1,403) over 241 tests; every cover point of the test plan hit | `make coverage` |
 | Planted faults | every one caught, at most two waived | 46 faults: 40 caught by their tests, 4 proved equivalent, 2 waived with a reason (the 16 faults of the queue manager and egress run on their own: 14 caught, 2 proved equivalent) | `make mutants` |
-| Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR). Queue manager at 8 descriptors per pool and 2 queues: link reads proved (PDR), order and fields bounded at 18 cycles in `make formal` and proved by k-induction in `make formal-long` (2,258 s), readiness within 4 cycles proved (197 s). Whole block at 8 cells and 2 queues, registers held at their reset configuration: exclusive and owed grants, cell conservation, the release stream and the buffer bound proved by composition (k-induction and PDR, one reset), dequeue lanes on different ports proved (PDR); dequeue ownership, copy counts and queue order bounded at 34 cycles, the dequeue bound of 30 cycles at 54, and a one-cell quantum with fixed traffic at 80. Egress at 2 ports and 8 cells: every dequeued cell follows the walk of its port's removed descriptor, proved by k-induction (80 to 240 s). Grant lanes at 16 cells: link writes and completion first cells proved (PDR, 133 s) | `make formal`, `make formal-long` |
+| Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR). Queue manager at 8 descriptors per pool and 2 queues: link reads proved (PDR), order and fields bounded at 18 cycles in `make formal` and proved by k-induction in `make formal-long` (2,258 s), readiness within 4 cycles proved (197 s). Whole block at 8 cells and 2 queues, registers held at their reset configuration: exclusive and owed grants, cell conservation, the release stream and the buffer bound proved by composition (k-induction and PDR, one reset), dequeue lanes on different ports proved (PDR); dequeue ownership, copy counts and queue order bounded at 34 cycles, the dequeue bound of 30 cycles at 54, and a one-cell quantum with fixed traffic at 80. Egress at 2 ports and 8 cells: every dequeued cell follows the walk of its port's removed descriptor, proved by k-induction (80 to 240 s). Grant lanes at 16 cells: link writes and completion first cells proved (PDR, 133 s). Multicast fan-out of completions into appends bounded at 11 cycles | `make formal`, `make formal-long` |
 | Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 687,898 cells, 129,199 flops, 436,767 um2 with 1,480 register-file macros (339,400 um2), +46 ps by the layout estimate | `make synth` |
 | Synthesis, layout size | timing met | 553,506 cells, 109,829 flops, 123,227 um2 with 192 macros (44,030 um2), +89 ps by the layout estimate | `make synth` |
 | Layout, 4,096 cells, all 128 queues | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | met: every net routed, no router violation, setup +187.90 ps (WC) and +1,207.73 ps (BC), hold +84.75 ps (WC) and +13.47 ps (BC), no negative total slack; 904,876 cells, 192 macros, core 413,490 um2 | `make pnr` |
@@ -190,10 +190,11 @@ reason.
   egress walk (k-induction at depth 3), the grant lanes' links and
   completions (PDR), and the queue manager's order and link reads hold
   without a bound. The multicast fan-out of a completion into its appends
-  has no proof, the queue manager's input rules are checked in simulation
-  only, and no task composes the unit results into the two whole-block
-  properties, so they stay bounded. In simulation the same checks run in
-  every top-level test.
+  is checked to 11 cycles only, because PDR reached frame 11 in 25 minutes
+  without a result. The queue manager's input rules are checked in
+  simulation only, and no task composes the unit results into the two
+  whole-block properties, so they stay bounded. In simulation the same
+  checks run in every top-level test.
 - The core checker's count invariants (`a_model_held`, `a_model_copies`)
   walk every cell in every cycle, so they are left out above 4,096 cells,
   where they would dominate the simulation time. The six runs at the product
