@@ -1022,6 +1022,18 @@ module tb_credit_sched;
     run(100);
     limit_seen = m_limit[0];
     if (limit_seen != 16'd16) fail($sformatf("LIMIT %0d, expected 16", limit_seen));
+
+    // A repeated STATUS is not newer, so the model expects no sent_* for it
+    directed_status(0, 16'h0006, 16'd6, 16'd10, 1'b0);
+    run(20);
+
+    // A backlog below the credits outstanding gives a negative demand
+    directed_status(0, 16'h0007, 16'd6, 16'd3, 1'b0);
+    run(200);
+    if (m_limit[0] != 16'd16) fail($sformatf("LIMIT %0d after the backlog fell, expected 16", m_limit[0]));
+    directed_status(0, 16'h0008, 16'd16, 16'd5, 1'b0);
+    run(100);
+    if (m_limit[0] != 16'd21) fail($sformatf("LIMIT %0d, expected 21", m_limit[0]));
   endtask
 
   // RESYNC once per refresh period to a flow that stays DOWN
@@ -1043,6 +1055,16 @@ module tb_credit_sched;
     if (resyncs < periods / 2 || resyncs > periods)
       fail($sformatf("%0d RESYNCs in %0d refresh periods", resyncs, periods));
     if (count_status_down < periods * refresh / 3 - 4) fail("STATUS drops not reported");
+
+    // DATA drops alone ask for a RESYNC too
+    cfg_peer_enable[3] = 1'b1;
+    p_silent[3] = 1'b1;
+    resyncs = count_resync;
+    for (int step = 0; step < 4 * refresh; step++) begin
+      if (step % 7 == 0) drops_waiting.push_back(3);
+      @(negedge clk);
+    end
+    if (count_resync - resyncs < 2) fail("DATA drops of a DOWN flow got no RESYNC");
   endtask
 
   // One eligible source with room for two cells
@@ -1292,6 +1314,7 @@ module tb_credit_sched;
     status_taken = '{default: 0};
     case (test_name)
       "resync_rate": refresh = 200;
+      "status_reorder": weights[0] = 8;
       "one_source_room_two": begin
         active_sources = 1;
         quantum = 8;
