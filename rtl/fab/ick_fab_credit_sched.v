@@ -386,7 +386,6 @@ module ick_fab_credit_sched #(
   reg                  restart_apply_reg;
   reg  [   NODE_W-1:0] restart_src_reg;
   reg  [  COUNT_W-1:0] restart_delta_reg;
-  reg  [  COUNT_W-1:0] restart_head_reg;
   reg  [          1:0] flushed_frees;
 
   wire [  COUNT_W-1:0] flushed_freed = freed[flushed_src_reg*COUNT_W+:COUNT_W];
@@ -416,7 +415,6 @@ module ick_fab_credit_sched #(
     flushed_src_reg      <= flushed_src;
     flushed_expected_reg <= flushed_expected;
     restart_src_reg      <= flushed_src_reg;
-    restart_head_reg     <= flushed_expected_reg;
     restart_delta_reg    <= flushed_expected_reg - flushed_freed -
         {{(COUNT_W - 2) {1'b0}}, flushed_frees};
   end

@@ -17,7 +17,7 @@ module ick_fab_credit_sched_checker #(
     input logic [                                         NODE_W-1:0]    skip_src,
     input logic                                                          restart_done,
     input logic [                                         NODE_W-1:0]    restart_src_reg,
-    input logic [                                        COUNT_W-1:0]    restart_head_reg,
+    input logic [                                        COUNT_W-1:0]    flushed_expected_reg,
     input logic [                                      NUM_NODES-1:0]    restart_reg,
     input logic [                                      NUM_NODES-1:0]    rx_flow_up,
     input logic                                                          flush_valid,
@@ -83,7 +83,12 @@ module ick_fab_credit_sched_checker #(
   logic skip_seen;
   logic [NODE_W-1:0] skip_seen_src;
 
+  // The head of a flush report reaches the restart one cycle after the unit
+  // registers it
+  logic [COUNT_W-1:0] restart_head;
+
   always_ff @(posedge clk) begin
+    restart_head <= flushed_expected_reg;
     free_seen <= rst_n ? free_valid : '0;
     free_seen_src <= free_src;
     skip_seen <= rst_n && skip_valid;
@@ -104,7 +109,7 @@ module ick_fab_credit_sched_checker #(
             2'(free_seen[1] && free_seen_src[NODE_W+:NODE_W] == NODE_W'(s)) +
             2'(skip_seen && skip_seen_src == NODE_W'(s));
         // A restart sets FREED to the head the reorder unit reported
-        if (restart_done && restart_src_reg == NODE_W'(s)) freed[s] <= restart_head_reg + COUNT_W'(frees);
+        if (restart_done && restart_src_reg == NODE_W'(s)) freed[s] <= restart_head + COUNT_W'(frees);
         else freed[s] <= freed[s] + COUNT_W'(frees);
         if (grant_valid && stage_src_reg == NODE_W'(s))
           granted[s] <= granted[s] + COUNT_W'(grant_cells);
@@ -244,7 +249,7 @@ bind ick_fab_credit_sched ick_fab_credit_sched_checker #(
     .skip_src         (skip_src),
     .restart_done     (restart_done),
     .restart_src_reg  (restart_src_reg),
-    .restart_head_reg (restart_head_reg),
+    .flushed_expected_reg(flushed_expected_reg),
     .restart_reg      (restart_reg),
     .rx_flow_up       (rx_flow_up),
     .flush_valid      (flush_valid),
