@@ -38,7 +38,7 @@ demand or room, and one source alone is granted every other cycle. A
 
 A STATUS and a grant of one source in one cycle both apply. The grant is sized
 from the demand before the STATUS, and the demand that the STATUS sets is
-reduced by the grant. A release or skip in the cycle of a grant raises the
+reduced by the grant. A free or skip in the cycle of a grant raises the
 room after the grant.
 
 9.2 Deficit round robin
@@ -183,7 +183,7 @@ transmit has not taken.
    ==========================================  ===============================
    STATUS to ``rx_flow_up``, ``flush_*``,      2
    ``sent_*`` and ``status_down_*``
-   ``flushed_*`` of a restart to               at least 2
+   ``flushed_*`` of a restart to               at least 4
    ``credit_msg_valid`` with ACK
    Peer disable or node inactive to            2
    ``rx_flow_up`` low
