@@ -6,46 +6,46 @@
 module ick_fab_credit_sched #(
     `include "ick_fab_params.vh"
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
-    input  wire                                  node_active,
-    input  wire [                 NUM_NODES-1:0] cfg_peer_enable,
-    input  wire [                 QUANTUM_W-1:0] cfg_quantum,
-    input  wire [        NUM_NODES*WEIGHT_W-1:0] cfg_weight,
-    input  wire [                    RATE_W-1:0] cfg_rate,
-    input  wire [                   DEPTH_W-1:0] cfg_bucket_depth,
-    input  wire [                    TIME_W-1:0] cfg_refresh_period,
-    input  wire                                  status_in_valid,
-    input  wire [                    NODE_W-1:0] status_in_src,
-    input  wire [                   COUNT_W-1:0] status_in_number,
-    input  wire [                   COUNT_W-1:0] status_in_sent,
-    input  wire [                 BACKLOG_W-1:0] status_in_backlog,
-    input  wire                                  status_in_init,
-    input  wire [            `ICK_FAB_LANES-1:0] free_valid,
-    input  wire [     `ICK_FAB_LANES*NODE_W-1:0] free_src,
-    input  wire                                  skip_valid,
-    input  wire [                    NODE_W-1:0] skip_src,
-    input  wire [            `ICK_FAB_LANES-1:0] drop_valid,
-    input  wire [     `ICK_FAB_LANES*NODE_W-1:0] drop_src,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      node_active,
+    input  wire [                     NUM_NODES-1:0] cfg_peer_enable,
+    input  wire [                     QUANTUM_W-1:0] cfg_quantum,
+    input  wire [            NUM_NODES*WEIGHT_W-1:0] cfg_weight,
+    input  wire [                        RATE_W-1:0] cfg_rate,
+    input  wire [                       DEPTH_W-1:0] cfg_bucket_depth,
+    input  wire [                        TIME_W-1:0] cfg_refresh_period,
+    input  wire                                      status_in_valid,
+    input  wire [                        NODE_W-1:0] status_in_src,
+    input  wire [                       COUNT_W-1:0] status_in_number,
+    input  wire [                       COUNT_W-1:0] status_in_sent,
+    input  wire [                     BACKLOG_W-1:0] status_in_backlog,
+    input  wire                                      status_in_init,
+    input  wire [                `ICK_FAB_LANES-1:0] free_valid,
+    input  wire [         `ICK_FAB_LANES*NODE_W-1:0] free_src,
+    input  wire                                      skip_valid,
+    input  wire [                        NODE_W-1:0] skip_src,
+    input  wire [                `ICK_FAB_LANES-1:0] drop_valid,
+    input  wire [         `ICK_FAB_LANES*NODE_W-1:0] drop_src,
     input  wire [`ICK_FAB_LANES*`ICK_FAB_DROP_W-1:0] drop_cause,
-    input  wire                                  flushed_valid,
-    input  wire [                    NODE_W-1:0] flushed_src,
-    input  wire [                   COUNT_W-1:0] flushed_expected,
-    output wire [                 NUM_NODES-1:0] rx_flow_up,
-    output wire                                  flush_valid,
-    output wire [                    NODE_W-1:0] flush_src,
-    output wire                                  sent_valid,
-    output wire [                    NODE_W-1:0] sent_src,
-    output wire [                   COUNT_W-1:0] sent_count,
-    output wire                                  credit_msg_valid,
-    input  wire                                  credit_msg_ready,
-    output wire [                    NODE_W-1:0] credit_msg_dest,
-    output wire [                   COUNT_W-1:0] credit_msg_limit,
-    output wire [                   COUNT_W-1:0] credit_msg_base,
-    output wire                                  credit_msg_ack,
-    output wire                                  credit_msg_resync,
-    output wire                                  status_down_valid,
-    output wire [                    NODE_W-1:0] status_down_src
+    input  wire                                      flushed_valid,
+    input  wire [                        NODE_W-1:0] flushed_src,
+    input  wire [                       COUNT_W-1:0] flushed_expected,
+    output wire [                     NUM_NODES-1:0] rx_flow_up,
+    output wire                                      flush_valid,
+    output wire [                        NODE_W-1:0] flush_src,
+    output wire                                      sent_valid,
+    output wire [                        NODE_W-1:0] sent_src,
+    output wire [                       COUNT_W-1:0] sent_count,
+    output wire                                      credit_msg_valid,
+    input  wire                                      credit_msg_ready,
+    output wire [                        NODE_W-1:0] credit_msg_dest,
+    output wire [                       COUNT_W-1:0] credit_msg_limit,
+    output wire [                       COUNT_W-1:0] credit_msg_base,
+    output wire                                      credit_msg_ack,
+    output wire                                      credit_msg_resync,
+    output wire                                      status_down_valid,
+    output wire [                        NODE_W-1:0] status_down_src
 );
 
   localparam L = `ICK_FAB_LANES;
@@ -63,44 +63,44 @@ module ick_fab_credit_sched #(
   localparam [COUNT_W-1:0] HALF_RANGE = 1 << (COUNT_W - 1);
   localparam [AGE_W-1:0] RESYNC_HOLD = 2;
 
-  integer source;
-  integer lane;
+  integer                           source;
+  integer                           lane;
 
   // ===========================================================================
   // Per-source state
   // ===========================================================================
-  reg  [          NUM_NODES-1:0] up_reg;
-  reg  [  NUM_NODES*COUNT_W-1:0] granted_reg;
-  reg  [    NUM_NODES*OCC_W-1:0] room_reg;
-  reg  [ NUM_NODES*DEMAND_W-1:0] demand_reg;
-  reg  [  NUM_NODES*COUNT_W-1:0] last_number_reg;
-  reg  [NUM_NODES*DEFICIT_W-1:0] deficit_reg;
-  reg  [ NUM_NODES*REFILL_W-1:0] refill_reg;
-  reg  [NUM_NODES*QUANTUM_W-1:0] size_reg;
-  reg  [          NUM_NODES-1:0] eligible_reg;
-  reg  [          NUM_NODES-1:0] mark_reg;
-  reg  [          NUM_NODES-1:0] ack_reg;
-  reg  [          NUM_NODES-1:0] resync_reg;
-  reg  [    NUM_NODES*AGE_W-1:0] resync_age_reg;
-  reg  [          NUM_NODES-1:0] flush_reg;
-  reg  [          NUM_NODES-1:0] restart_reg;
+  reg     [          NUM_NODES-1:0] up_reg;
+  reg     [  NUM_NODES*COUNT_W-1:0] granted_reg;
+  reg     [    NUM_NODES*OCC_W-1:0] room_reg;
+  reg     [ NUM_NODES*DEMAND_W-1:0] demand_reg;
+  reg     [  NUM_NODES*COUNT_W-1:0] last_number_reg;
+  reg     [NUM_NODES*DEFICIT_W-1:0] deficit_reg;
+  reg     [ NUM_NODES*REFILL_W-1:0] refill_reg;
+  reg     [NUM_NODES*QUANTUM_W-1:0] size_reg;
+  reg     [          NUM_NODES-1:0] eligible_reg;
+  reg     [          NUM_NODES-1:0] mark_reg;
+  reg     [          NUM_NODES-1:0] ack_reg;
+  reg     [          NUM_NODES-1:0] resync_reg;
+  reg     [    NUM_NODES*AGE_W-1:0] resync_age_reg;
+  reg     [          NUM_NODES-1:0] flush_reg;
+  reg     [          NUM_NODES-1:0] restart_reg;
 
-  reg  [          NUM_NODES-1:0] up_next;
-  reg  [  NUM_NODES*COUNT_W-1:0] granted_next;
-  reg  [    NUM_NODES*OCC_W-1:0] room_next;
-  reg  [ NUM_NODES*DEMAND_W-1:0] demand_next;
-  reg  [  NUM_NODES*COUNT_W-1:0] last_number_next;
-  reg  [NUM_NODES*DEFICIT_W-1:0] deficit_next;
-  reg  [NUM_NODES*QUANTUM_W-1:0] size_next;
-  reg  [          NUM_NODES-1:0] eligible_next;
-  reg  [          NUM_NODES-1:0] mark_next;
-  reg  [          NUM_NODES-1:0] ack_next;
-  reg  [          NUM_NODES-1:0] resync_next;
-  reg  [    NUM_NODES*AGE_W-1:0] resync_age_next;
-  reg  [          NUM_NODES-1:0] flush_next;
-  reg  [          NUM_NODES-1:0] restart_next;
-  reg  [          NUM_NODES-1:0] positive;
-  reg  [          NUM_NODES-1:0] resync_held;
+  reg     [          NUM_NODES-1:0] up_next;
+  reg     [  NUM_NODES*COUNT_W-1:0] granted_next;
+  reg     [    NUM_NODES*OCC_W-1:0] room_next;
+  reg     [ NUM_NODES*DEMAND_W-1:0] demand_next;
+  reg     [  NUM_NODES*COUNT_W-1:0] last_number_next;
+  reg     [NUM_NODES*DEFICIT_W-1:0] deficit_next;
+  reg     [NUM_NODES*QUANTUM_W-1:0] size_next;
+  reg     [          NUM_NODES-1:0] eligible_next;
+  reg     [          NUM_NODES-1:0] mark_next;
+  reg     [          NUM_NODES-1:0] ack_next;
+  reg     [          NUM_NODES-1:0] resync_next;
+  reg     [    NUM_NODES*AGE_W-1:0] resync_age_next;
+  reg     [          NUM_NODES-1:0] flush_next;
+  reg     [          NUM_NODES-1:0] restart_next;
+  reg     [          NUM_NODES-1:0] positive;
+  reg     [          NUM_NODES-1:0] resync_held;
 
   assign rx_flow_up = up_reg;
 
@@ -110,8 +110,8 @@ module ick_fab_credit_sched #(
   // Peer enables and the node state are registered on entry, because the
   // STATUS stage selects one of them by source on its way to the eligibility
   // bits.
-  reg  [NUM_NODES-1:0] peer_enable_reg;
-  reg                  active_reg;
+  reg [NUM_NODES-1:0] peer_enable_reg;
+  reg                 active_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -125,10 +125,10 @@ module ick_fab_credit_sched #(
 
   // Frees and skips are registered on entry too, because they reach the
   // eligibility bits through the room
-  reg  [         L-1:0] free_valid_reg;
-  reg  [  L*NODE_W-1:0] free_src_reg;
-  reg                   skip_valid_reg;
-  reg  [    NODE_W-1:0] skip_src_reg;
+  reg [       L-1:0] free_valid_reg;
+  reg [L*NODE_W-1:0] free_src_reg;
+  reg                skip_valid_reg;
+  reg [  NODE_W-1:0] skip_src_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -175,12 +175,12 @@ module ick_fab_credit_sched #(
   // ===========================================================================
   // STATUS stage
   // ===========================================================================
-  reg                  status_valid_reg;
-  reg [    NODE_W-1:0] status_src_reg;
-  reg [   COUNT_W-1:0] status_number_reg;
-  reg [   COUNT_W-1:0] status_sent_reg;
-  reg [ BACKLOG_W-1:0] status_backlog_reg;
-  reg                  status_init_reg;
+  reg                 status_valid_reg;
+  reg [   NODE_W-1:0] status_src_reg;
+  reg [  COUNT_W-1:0] status_number_reg;
+  reg [  COUNT_W-1:0] status_sent_reg;
+  reg [BACKLOG_W-1:0] status_backlog_reg;
+  reg                 status_init_reg;
 
   always @(posedge clk) begin
     if (!rst_n) status_valid_reg <= 1'b0;
@@ -192,13 +192,13 @@ module ick_fab_credit_sched #(
     status_init_reg    <= status_in_init;
   end
 
-  wire [  COUNT_W-1:0] status_granted = granted_reg[status_src_reg*COUNT_W+:COUNT_W];
-  wire [    OCC_W-1:0] status_room = room_reg[status_src_reg*OCC_W+:OCC_W];
-  wire [  COUNT_W-1:0] status_last = last_number_reg[status_src_reg*COUNT_W+:COUNT_W];
-  wire                 status_up = up_reg[status_src_reg];
-  wire                 status_enabled = peer_enable_reg[status_src_reg] && active_reg;
-  wire [  COUNT_W-1:0] number_step = status_number_reg - status_last;
-  wire                 number_newer = (number_step != {COUNT_W{1'b0}}) && (number_step <= HALF_RANGE);
+  wire [COUNT_W-1:0] status_granted = granted_reg[status_src_reg*COUNT_W+:COUNT_W];
+  wire [OCC_W-1:0] status_room = room_reg[status_src_reg*OCC_W+:OCC_W];
+  wire [COUNT_W-1:0] status_last = last_number_reg[status_src_reg*COUNT_W+:COUNT_W];
+  wire status_up = up_reg[status_src_reg];
+  wire status_enabled = peer_enable_reg[status_src_reg] && active_reg;
+  wire [COUNT_W-1:0] number_step = status_number_reg - status_last;
+  wire number_newer = (number_step != {COUNT_W{1'b0}}) && (number_step <= HALF_RANGE);
 
   wire init_taken = status_valid_reg && status_init_reg && status_enabled;
   wire update_taken = status_valid_reg && !status_init_reg && status_up && number_newer;
@@ -206,23 +206,23 @@ module ick_fab_credit_sched #(
 
   // FREED is GRANTED less the cells outstanding, WINDOW - room
   wire [  COUNT_W-1:0] status_outstanding_init = WINDOW_COUNT - {{(COUNT_W - OCC_W) {1'b0}}, status_room};
-  wire [  COUNT_W-1:0] status_freed = status_granted - status_outstanding_init;
+  wire [COUNT_W-1:0] status_freed = status_granted - status_outstanding_init;
   wire [  COUNT_W-1:0] status_outstanding = status_init_reg ? status_outstanding_init :
       (status_granted - status_sent_reg);
 
   // ===========================================================================
   // Grant stage
   // ===========================================================================
-  reg                  stage_valid_reg;
-  reg  [   NODE_W-1:0] stage_src_reg;
-  reg  [  TOKEN_W-1:0] tokens_reg;
+  reg stage_valid_reg;
+  reg [NODE_W-1:0] stage_src_reg;
+  reg [TOKEN_W-1:0] tokens_reg;
 
-  wire [  DEPTH_W-1:0] token_cells = tokens_reg[TOKEN_W-1:FRAC_W];
+  wire [DEPTH_W-1:0] token_cells = tokens_reg[TOKEN_W-1:FRAC_W];
   wire [QUANTUM_W-1:0] stage_size = size_reg[stage_src_reg*QUANTUM_W+:QUANTUM_W];
-  wire                 tokens_short = token_cells < {{(DEPTH_W - QUANTUM_W) {1'b0}}, stage_size};
+  wire tokens_short = token_cells < {{(DEPTH_W - QUANTUM_W) {1'b0}}, stage_size};
   wire [QUANTUM_W-1:0] grant_cells = !stage_valid_reg ? {QUANTUM_W{1'b0}} :
       tokens_short ? token_cells[QUANTUM_W-1:0] : stage_size;
-  wire                 grant_valid = grant_cells != {QUANTUM_W{1'b0}};
+  wire grant_valid = grant_cells != {QUANTUM_W{1'b0}};
 
   // A STATUS of the source in the grant stage sets the demand left after it
   wire [QUANTUM_W-1:0] status_grant = (grant_valid && (stage_src_reg == status_src_reg)) ?
@@ -250,7 +250,7 @@ module ick_fab_credit_sched #(
   wire [  TOKEN_W:0] tokens_sum = {1'b0, tokens_reg} -
       {{(TOKEN_W + 1 - QUANTUM_W - FRAC_W) {1'b0}}, grant_cells, {FRAC_W{1'b0}}} +
       {{(TOKEN_W + 1 - RATE_W) {1'b0}}, rate_used};
-  wire [  TOKEN_W:0] tokens_limit = {1'b0, cfg_bucket_depth, {FRAC_W{1'b0}}};
+  wire [TOKEN_W:0] tokens_limit = {1'b0, cfg_bucket_depth, {FRAC_W{1'b0}}};
 
   always @(posedge clk) begin
     if (!rst_n) tokens_reg <= {TOKEN_W{1'b0}};
@@ -263,12 +263,12 @@ module ick_fab_credit_sched #(
   // ===========================================================================
   // The source in the grant stage is left out, so that it is never picked on
   // the demand and room that its grant is about to lower.
-  reg  [ NUM_NODES-1:0] stage_mask;
-  reg  [    NODE_W-1:0] pick_pointer_reg;
+  reg [NUM_NODES-1:0] stage_mask;
+  reg [NODE_W-1:0] pick_pointer_reg;
   wire [ NUM_NODES-1:0] candidates = eligible_reg & positive & ~stage_mask &
       {NUM_NODES{token_cells != {DEPTH_W{1'b0}}}};
-  wire                  pick_valid;
-  wire [    NODE_W-1:0] pick_src;
+  wire pick_valid;
+  wire [NODE_W-1:0] pick_src;
 
   // Deficits are refilled only in a cycle without a grant stage
   wire                  refill = !stage_valid_reg && (eligible_reg != {NUM_NODES{1'b0}}) &&
@@ -306,30 +306,29 @@ module ick_fab_credit_sched #(
   // ===========================================================================
   // CREDIT choice
   // ===========================================================================
-  reg                  credit_valid_reg;
-  reg  [   NODE_W-1:0] credit_dest_reg;
-  reg  [  COUNT_W-1:0] credit_limit_reg;
-  reg  [  COUNT_W-1:0] credit_base_reg;
-  reg                  credit_ack_reg;
-  reg                  credit_resync_reg;
-  reg  [   NODE_W-1:0] message_pointer_reg;
+  reg credit_valid_reg;
+  reg [NODE_W-1:0] credit_dest_reg;
+  reg [COUNT_W-1:0] credit_limit_reg;
+  reg [COUNT_W-1:0] credit_base_reg;
+  reg credit_ack_reg;
+  reg credit_resync_reg;
+  reg [NODE_W-1:0] message_pointer_reg;
 
   // ACKs first, then RESYNCs whose hold has run out, then count CREDITs
   wire [NUM_NODES-1:0] resync_ready = resync_reg & ~resync_held;
-  wire                 ack_any = ack_reg != {NUM_NODES{1'b0}};
-  wire                 resync_any = resync_ready != {NUM_NODES{1'b0}};
+  wire ack_any = ack_reg != {NUM_NODES{1'b0}};
+  wire resync_any = resync_ready != {NUM_NODES{1'b0}};
   wire [NUM_NODES-1:0] message_request = ack_any ? ack_reg : resync_any ? resync_ready : mark_reg;
-  wire                 message_found;
-  wire [   NODE_W-1:0] message_src;
-  wire                 message_load = active_reg && message_found &&
-      (!credit_valid_reg || credit_msg_ready);
-  wire                 message_resync = !ack_any && resync_any;
+  wire message_found;
+  wire [NODE_W-1:0] message_src;
+  wire message_load = active_reg && message_found && (!credit_valid_reg || credit_msg_ready);
+  wire message_resync = !ack_any && resync_any;
 
   // FREED of every source is formed beside the pick, so that only a mux
   // follows it
-  reg  [NUM_NODES*COUNT_W-1:0] freed;
-  wire [  COUNT_W-1:0] message_granted = granted_reg[message_src*COUNT_W+:COUNT_W];
-  wire [  COUNT_W-1:0] message_freed = freed[message_src*COUNT_W+:COUNT_W];
+  reg [NUM_NODES*COUNT_W-1:0] freed;
+  wire [COUNT_W-1:0] message_granted = granted_reg[message_src*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] message_freed = freed[message_src*COUNT_W+:COUNT_W];
 
   ick_fab_credit_sched_pick #(
       .NUM_NODES(NUM_NODES),
@@ -380,20 +379,20 @@ module ick_fab_credit_sched #(
   // report is registered, and the difference is formed in the next cycle and
   // applied in the one after, to keep the 32-way mux and the subtraction off
   // the path to the eligibility bits.
-  reg                  flushed_valid_reg;
-  reg  [   NODE_W-1:0] flushed_src_reg;
-  reg  [  COUNT_W-1:0] flushed_expected_reg;
-  reg                  restart_apply_reg;
-  reg  [   NODE_W-1:0] restart_src_reg;
-  reg  [  COUNT_W-1:0] restart_delta_reg;
-  reg  [          1:0] flushed_frees;
+  reg flushed_valid_reg;
+  reg [NODE_W-1:0] flushed_src_reg;
+  reg [COUNT_W-1:0] flushed_expected_reg;
+  reg restart_apply_reg;
+  reg [NODE_W-1:0] restart_src_reg;
+  reg [COUNT_W-1:0] restart_delta_reg;
+  reg [1:0] flushed_frees;
 
-  wire [  COUNT_W-1:0] flushed_freed = freed[flushed_src_reg*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] flushed_freed = freed[flushed_src_reg*COUNT_W+:COUNT_W];
   // A report taken with or before an INIT of its source ends no restart. An
   // INIT in the cycle the difference is applied keeps the restart itself.
   wire                 restart_found = flushed_valid_reg && restart_reg[flushed_src_reg] &&
       !(init_taken && (status_src_reg == flushed_src_reg));
-  wire                 restart_done = restart_apply_reg && restart_reg[restart_src_reg];
+  wire restart_done = restart_apply_reg && restart_reg[restart_src_reg];
 
   always @* begin
     flushed_frees = 2'd0;
@@ -412,9 +411,9 @@ module ick_fab_credit_sched #(
       flushed_valid_reg <= flushed_valid;
       restart_apply_reg <= restart_found;
     end
-    flushed_src_reg      <= flushed_src;
+    flushed_src_reg <= flushed_src;
     flushed_expected_reg <= flushed_expected;
-    restart_src_reg      <= flushed_src_reg;
+    restart_src_reg <= flushed_src_reg;
     restart_delta_reg    <= flushed_expected_reg - flushed_freed -
         {{(COUNT_W - 2) {1'b0}}, flushed_frees};
   end
@@ -440,7 +439,7 @@ module ick_fab_credit_sched #(
   reg [QUANTUM_W-1:0] size_status;
   reg [DEFICIT_W-1:0] deficit_now;
   reg [DEFICIT_W-1:0] refill_now;
-  reg [  AGE_W-1:0] age_now;
+  reg [    AGE_W-1:0] age_now;
   reg [    OCC_W-1:0] room_now;
   reg [QUANTUM_W-1:0] size_now;
   reg [   NODE_W-1:0] flush_choice;
@@ -596,13 +595,13 @@ module ick_fab_credit_sched #(
   // ===========================================================================
   // Flush, sent and flow-down outputs
   // ===========================================================================
-  reg                flush_valid_reg;
-  reg [  NODE_W-1:0] flush_src_reg;
-  reg                sent_valid_reg;
-  reg [  NODE_W-1:0] sent_src_reg;
-  reg [ COUNT_W-1:0] sent_count_reg;
-  reg                status_down_valid_reg;
-  reg [  NODE_W-1:0] status_down_src_reg;
+  reg               flush_valid_reg;
+  reg [ NODE_W-1:0] flush_src_reg;
+  reg               sent_valid_reg;
+  reg [ NODE_W-1:0] sent_src_reg;
+  reg [COUNT_W-1:0] sent_count_reg;
+  reg               status_down_valid_reg;
+  reg [ NODE_W-1:0] status_down_src_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -12,13 +12,13 @@ module ick_fab_credit_sched_pick #(
     output reg  [   NODE_W-1:0] index
 );
 
-  integer source;
+  integer                 source;
 
   // Requests at or after the pointer come first, then the wrapped ones
-  reg [NUM_NODES-1:0] upper;
-  reg                 upper_found;
-  reg [   NODE_W-1:0] upper_index;
-  reg [   NODE_W-1:0] lower_index;
+  reg     [NUM_NODES-1:0] upper;
+  reg                     upper_found;
+  reg     [   NODE_W-1:0] upper_index;
+  reg     [   NODE_W-1:0] lower_index;
 
   always @* begin
     for (source = 0; source < NUM_NODES; source = source + 1) begin

@@ -6,41 +6,41 @@
 module ick_fab_credit_sched_checker #(
     `include "ick_fab_params.vh"
 ) (
-    input logic                                                          clk,
-    input logic                                                          rst_n,
-    input logic                                                          node_active,
-    input logic [                                         RATE_W-1:0]    cfg_rate,
-    input logic [                                        DEPTH_W-1:0]    cfg_bucket_depth,
-    input logic [                                  `ICK_FAB_LANES-1:0]   free_valid,
-    input logic [                           `ICK_FAB_LANES*NODE_W-1:0]   free_src,
-    input logic                                                          skip_valid,
-    input logic [                                         NODE_W-1:0]    skip_src,
-    input logic                                                          restart_done,
-    input logic [                                         NODE_W-1:0]    restart_src_reg,
-    input logic [                                        COUNT_W-1:0]    flushed_expected_reg,
-    input logic [                                      NUM_NODES-1:0]    restart_reg,
-    input logic [                                      NUM_NODES-1:0]    rx_flow_up,
-    input logic                                                          flush_valid,
-    input logic [                                         NODE_W-1:0]    flush_src,
-    input logic                                                          sent_valid,
-    input logic [                                         NODE_W-1:0]    sent_src,
-    input logic                                                          credit_msg_valid,
-    input logic                                                          credit_msg_ready,
-    input logic [                                         NODE_W-1:0]    credit_msg_dest,
-    input logic [                                        COUNT_W-1:0]    credit_msg_limit,
-    input logic [                                        COUNT_W-1:0]    credit_msg_base,
-    input logic                                                          credit_msg_ack,
-    input logic                                                          credit_msg_resync,
-    input logic                                                          pick_valid,
-    input logic [                                         NODE_W-1:0]    pick_src,
-    input logic                                                          stage_valid_reg,
-    input logic [                                         NODE_W-1:0]    stage_src_reg,
-    input logic [                                      QUANTUM_W-1:0]    grant_cells,
-    input logic [                                      QUANTUM_W-1:0]    quantum_used,
-    input logic [                                      NUM_NODES-1:0]    eligible_reg,
-    input logic [                                      NUM_NODES-1:0]    positive,
-    input logic [                              NUM_NODES*COUNT_W-1:0]    granted_reg,
-    input logic [                                NUM_NODES*OCC_W-1:0]    room_reg
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             node_active,
+    input logic [               RATE_W-1:0] cfg_rate,
+    input logic [              DEPTH_W-1:0] cfg_bucket_depth,
+    input logic [       `ICK_FAB_LANES-1:0] free_valid,
+    input logic [`ICK_FAB_LANES*NODE_W-1:0] free_src,
+    input logic                             skip_valid,
+    input logic [               NODE_W-1:0] skip_src,
+    input logic                             restart_done,
+    input logic [               NODE_W-1:0] restart_src_reg,
+    input logic [              COUNT_W-1:0] flushed_expected_reg,
+    input logic [            NUM_NODES-1:0] restart_reg,
+    input logic [            NUM_NODES-1:0] rx_flow_up,
+    input logic                             flush_valid,
+    input logic [               NODE_W-1:0] flush_src,
+    input logic                             sent_valid,
+    input logic [               NODE_W-1:0] sent_src,
+    input logic                             credit_msg_valid,
+    input logic                             credit_msg_ready,
+    input logic [               NODE_W-1:0] credit_msg_dest,
+    input logic [              COUNT_W-1:0] credit_msg_limit,
+    input logic [              COUNT_W-1:0] credit_msg_base,
+    input logic                             credit_msg_ack,
+    input logic                             credit_msg_resync,
+    input logic                             pick_valid,
+    input logic [               NODE_W-1:0] pick_src,
+    input logic                             stage_valid_reg,
+    input logic [               NODE_W-1:0] stage_src_reg,
+    input logic [            QUANTUM_W-1:0] grant_cells,
+    input logic [            QUANTUM_W-1:0] quantum_used,
+    input logic [            NUM_NODES-1:0] eligible_reg,
+    input logic [            NUM_NODES-1:0] positive,
+    input logic [    NUM_NODES*COUNT_W-1:0] granted_reg,
+    input logic [      NUM_NODES*OCC_W-1:0] room_reg
 );
 
   localparam int TOKEN_W = DEPTH_W + `ICK_FAB_RATE_FRAC_W + 2;
@@ -51,7 +51,7 @@ module ick_fab_credit_sched_checker #(
   // ===========================================================================
   // Granted from the grant stage, freed from the release and skip ports
   logic [COUNT_W-1:0] granted[NUM_NODES];
-  logic [COUNT_W-1:0] freed  [NUM_NODES];
+  logic [COUNT_W-1:0] freed[NUM_NODES];
   logic [NUM_NODES-1:0] window_ok;
   logic [NUM_NODES-1:0] granted_match;
   logic [NUM_NODES-1:0] room_match;
@@ -99,7 +99,7 @@ module ick_fab_credit_sched_checker #(
     if (!rst_n) begin
       for (int s = 0; s < NUM_NODES; s++) begin
         granted[s] <= '0;
-        freed[s] <= '0;
+        freed[s]   <= '0;
       end
       bucket <= '0;
     end else begin
@@ -109,7 +109,8 @@ module ick_fab_credit_sched_checker #(
             2'(free_seen[1] && free_seen_src[NODE_W+:NODE_W] == NODE_W'(s)) +
             2'(skip_seen && skip_seen_src == NODE_W'(s));
         // A restart sets FREED to the head the reorder unit reported
-        if (restart_done && restart_src_reg == NODE_W'(s)) freed[s] <= restart_head + COUNT_W'(frees);
+        if (restart_done && restart_src_reg == NODE_W'(s))
+          freed[s] <= restart_head + COUNT_W'(frees);
         else freed[s] <= freed[s] + COUNT_W'(frees);
         if (grant_valid && stage_src_reg == NODE_W'(s))
           granted[s] <= granted[s] + COUNT_W'(grant_cells);
@@ -169,9 +170,17 @@ module ick_fab_credit_sched_checker #(
   // ===========================================================================
   a_credit_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      credit_msg_valid && !credit_msg_ready |=> credit_msg_valid && $stable(credit_msg_dest) &&
-      $stable(credit_msg_limit) && $stable(credit_msg_base) && $stable(credit_msg_ack) &&
-      $stable(credit_msg_resync))
+      credit_msg_valid && !credit_msg_ready |=> credit_msg_valid && $stable(
+      credit_msg_dest
+  ) && $stable(
+      credit_msg_limit
+  ) && $stable(
+      credit_msg_base
+  ) && $stable(
+      credit_msg_ack
+  ) && $stable(
+      credit_msg_resync
+  ))
   else $error("CREDIT changed or withdrawn before ready");
 
   a_credit_quiet :
@@ -211,9 +220,9 @@ module ick_fab_credit_sched_checker #(
   generate
     for (source = 0; source < NUM_NODES; source = source + 1) begin : g_source
       a_up_by_init :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          $rose(rx_flow_up[source]) |-> flush_valid && (flush_src == source) && sent_valid &&
-          (sent_src == source))
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          rx_flow_up[source]
+      ) |-> flush_valid && (flush_src == source) && sent_valid && (sent_src == source))
       else $error("flow %0d came UP without an INIT flush", source);
 
       a_ack_after_flush :
@@ -238,39 +247,39 @@ bind ick_fab_credit_sched ick_fab_credit_sched_checker #(
     .WINDOW   (WINDOW),
     .DATA_W   (DATA_W)
 ) u_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .node_active      (node_active),
-    .cfg_rate         (cfg_rate),
-    .cfg_bucket_depth (cfg_bucket_depth),
-    .free_valid       (free_valid),
-    .free_src         (free_src),
-    .skip_valid       (skip_valid),
-    .skip_src         (skip_src),
-    .restart_done     (restart_done),
-    .restart_src_reg  (restart_src_reg),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .node_active         (node_active),
+    .cfg_rate            (cfg_rate),
+    .cfg_bucket_depth    (cfg_bucket_depth),
+    .free_valid          (free_valid),
+    .free_src            (free_src),
+    .skip_valid          (skip_valid),
+    .skip_src            (skip_src),
+    .restart_done        (restart_done),
+    .restart_src_reg     (restart_src_reg),
     .flushed_expected_reg(flushed_expected_reg),
-    .restart_reg      (restart_reg),
-    .rx_flow_up       (rx_flow_up),
-    .flush_valid      (flush_valid),
-    .flush_src        (flush_src),
-    .sent_valid       (sent_valid),
-    .sent_src         (sent_src),
-    .credit_msg_valid (credit_msg_valid),
-    .credit_msg_ready (credit_msg_ready),
-    .credit_msg_dest  (credit_msg_dest),
-    .credit_msg_limit (credit_msg_limit),
-    .credit_msg_base  (credit_msg_base),
-    .credit_msg_ack   (credit_msg_ack),
-    .credit_msg_resync(credit_msg_resync),
-    .pick_valid       (pick_valid),
-    .pick_src         (pick_src),
-    .stage_valid_reg  (stage_valid_reg),
-    .stage_src_reg    (stage_src_reg),
-    .grant_cells      (grant_cells),
-    .quantum_used     (quantum_used),
-    .eligible_reg     (eligible_reg),
-    .positive         (positive),
-    .granted_reg      (granted_reg),
-    .room_reg         (room_reg)
+    .restart_reg         (restart_reg),
+    .rx_flow_up          (rx_flow_up),
+    .flush_valid         (flush_valid),
+    .flush_src           (flush_src),
+    .sent_valid          (sent_valid),
+    .sent_src            (sent_src),
+    .credit_msg_valid    (credit_msg_valid),
+    .credit_msg_ready    (credit_msg_ready),
+    .credit_msg_dest     (credit_msg_dest),
+    .credit_msg_limit    (credit_msg_limit),
+    .credit_msg_base     (credit_msg_base),
+    .credit_msg_ack      (credit_msg_ack),
+    .credit_msg_resync   (credit_msg_resync),
+    .pick_valid          (pick_valid),
+    .pick_src            (pick_src),
+    .stage_valid_reg     (stage_valid_reg),
+    .stage_src_reg       (stage_src_reg),
+    .grant_cells         (grant_cells),
+    .quantum_used        (quantum_used),
+    .eligible_reg        (eligible_reg),
+    .positive            (positive),
+    .granted_reg         (granted_reg),
+    .room_reg            (room_reg)
 );

@@ -95,8 +95,8 @@ module tb_credit_sched;
       .status_in_sent    (status_in_sent),
       .status_in_backlog (status_in_backlog),
       .status_in_init    (status_in_init),
-      .free_valid     (free_valid),
-      .free_src       (free_src),
+      .free_valid        (free_valid),
+      .free_src          (free_src),
       .skip_valid        (skip_valid),
       .skip_src          (skip_src),
       .drop_valid        (drop_valid),
@@ -169,32 +169,32 @@ module tb_credit_sched;
   // Follows the flow state and counts from the inputs that the testbench
   // drives, one step per cycle at the falling edge, after the DUT's rising
   // edge has taken the same inputs.
-  bit            m_up             [NUM_NODES];
-  bit            m_up_before      [NUM_NODES];
-  logic   [15:0] m_freed          [NUM_NODES];
-  logic   [15:0] m_last_number    [NUM_NODES];
-  logic   [15:0] m_rep_sent       [NUM_NODES];
-  logic   [15:0] m_rep_backlog    [NUM_NODES];
-  logic   [15:0] m_high           [NUM_NODES];
-  bit            m_high_valid     [NUM_NODES];
-  logic   [15:0] m_limit          [NUM_NODES];
-  bit            m_flush_pending  [NUM_NODES];
-  bit            m_ack_owed       [NUM_NODES];
-  bit            m_restart        [NUM_NODES];
-  bit            m_restart_before [NUM_NODES];
-  int            m_ack_since      [NUM_NODES];
-  bit            m_resync_owed    [NUM_NODES];
-  int            m_resync_since   [NUM_NODES];
-  int            m_last_resync    [NUM_NODES];
-  int            m_last_credit    [NUM_NODES];
-  int            m_up_since       [NUM_NODES];
-  int            m_last_same      [NUM_NODES];
-  int            m_count_credits  [NUM_NODES];
+  bit            m_up                 [NUM_NODES];
+  bit            m_up_before          [NUM_NODES];
+  logic   [15:0] m_freed              [NUM_NODES];
+  logic   [15:0] m_last_number        [NUM_NODES];
+  logic   [15:0] m_rep_sent           [NUM_NODES];
+  logic   [15:0] m_rep_backlog        [NUM_NODES];
+  logic   [15:0] m_high               [NUM_NODES];
+  bit            m_high_valid         [NUM_NODES];
+  logic   [15:0] m_limit              [NUM_NODES];
+  bit            m_flush_pending      [NUM_NODES];
+  bit            m_ack_owed           [NUM_NODES];
+  bit            m_restart            [NUM_NODES];
+  bit            m_restart_before     [NUM_NODES];
+  int            m_ack_since          [NUM_NODES];
+  bit            m_resync_owed        [NUM_NODES];
+  int            m_resync_since       [NUM_NODES];
+  int            m_last_resync        [NUM_NODES];
+  int            m_last_credit        [NUM_NODES];
+  int            m_up_since           [NUM_NODES];
+  int            m_last_same          [NUM_NODES];
+  int            m_count_credits      [NUM_NODES];
   bit            report_taken = 1'b0;
   int            report_taken_src = 0;
   bit            report_found = 1'b0;
   int            report_found_src = 0;
-  longint        m_granted_total  [NUM_NODES];
+  longint        m_granted_total      [NUM_NODES];
 
   // Inputs as driven for the coming edge and as taken at the last two edges
   typedef struct {
@@ -206,53 +206,53 @@ module tb_credit_sched;
     bit          init;
   } status_t;
 
-  status_t                     status_drive;
-  status_t                     status_taken;
-  status_t                     status_stage;
-  bit                          reset_taken = 1'b1;
-  bit                          active_taken = 1'b0;
-  logic    [    NUM_NODES-1:0] peer_taken = '0;
-  bit                          active_sampled = 1'b0;
-  logic    [        LANES-1:0] free_sampled = '0;
-  logic    [ LANES*NODE_W-1:0] free_src_sampled = '0;
-  bit                          skip_sampled = 1'b0;
-  int                          skip_src_sampled = 0;
-  logic    [    NUM_NODES-1:0] peer_sampled = '0;
-  logic    [        LANES-1:0] free_taken = '0;
-  logic    [ LANES*NODE_W-1:0] free_src_taken = '0;
-  bit                          skip_taken = 1'b0;
-  int                          skip_src_taken = 0;
-  logic    [        LANES-1:0] drop_taken = '0;
-  logic    [ LANES*NODE_W-1:0] drop_src_taken = '0;
-  logic    [ LANES*DROP_W-1:0] drop_cause_taken = '0;
-  bit                          flushed_taken = 1'b0;
-  int                          flushed_src_taken = 0;
-  logic    [15:0]              flushed_expected_taken;
-  logic    [15:0]              ack_limit;
-  logic    [15:0]              ack_base;
-  bit            message_was_valid = 1'b0;
-  bit            message_taken = 1'b0;
-  logic   [15:0] held_limit;
-  logic   [15:0] held_base;
-  int            held_dest;
-  bit            held_ack;
-  bit            held_resync;
+  status_t                    status_drive;
+  status_t                    status_taken;
+  status_t                    status_stage;
+  bit                         reset_taken = 1'b1;
+  bit                         active_taken = 1'b0;
+  logic    [   NUM_NODES-1:0] peer_taken = '0;
+  bit                         active_sampled = 1'b0;
+  logic    [       LANES-1:0] free_sampled = '0;
+  logic    [LANES*NODE_W-1:0] free_src_sampled = '0;
+  bit                         skip_sampled = 1'b0;
+  int                         skip_src_sampled = 0;
+  logic    [   NUM_NODES-1:0] peer_sampled = '0;
+  logic    [       LANES-1:0] free_taken = '0;
+  logic    [LANES*NODE_W-1:0] free_src_taken = '0;
+  bit                         skip_taken = 1'b0;
+  int                         skip_src_taken = 0;
+  logic    [       LANES-1:0] drop_taken = '0;
+  logic    [LANES*NODE_W-1:0] drop_src_taken = '0;
+  logic    [LANES*DROP_W-1:0] drop_cause_taken = '0;
+  bit                         flushed_taken = 1'b0;
+  int                         flushed_src_taken = 0;
+  logic    [            15:0] flushed_expected_taken;
+  logic    [            15:0] ack_limit;
+  logic    [            15:0] ack_base;
+  bit                         message_was_valid = 1'b0;
+  bit                         message_taken = 1'b0;
+  logic    [            15:0] held_limit;
+  logic    [            15:0] held_base;
+  int                         held_dest;
+  bit                         held_ack;
+  bit                         held_resync;
 
   // Expected port events
-  int            expected_flush;
-  int            expected_sent_src;
-  logic   [15:0] expected_sent_count;
-  int            expected_status_down;
+  int                         expected_flush;
+  int                         expected_sent_src;
+  logic    [            15:0] expected_sent_count;
+  int                         expected_status_down;
 
   // Rate bookkeeping
-  longint        granted_total = 0;
-  longint        granted_history  [$];
-  int            rate_start = -1;
-  int            count_ack = 0;
-  int            count_resync = 0;
-  int            count_credit = 0;
-  int            count_flush = 0;
-  int            count_status_down = 0;
+  longint                     granted_total = 0;
+  longint                     granted_history          [$];
+  int                         rate_start = -1;
+  int                         count_ack = 0;
+  int                         count_resync = 0;
+  int                         count_credit = 0;
+  int                         count_flush = 0;
+  int                         count_status_down = 0;
 
   task automatic model_reset();
     for (int s = 0; s < NUM_NODES; s++) begin
@@ -294,10 +294,11 @@ module tb_credit_sched;
     if (newer(m_limit[s], limit))
       fail($sformatf("%s to %0d: LIMIT %0d older than %0d", kind, s, limit, m_limit[s]));
     if (limit != m_limit[s] && (!m_high_valid[s] || newer(limit, m_high[s])))
-      fail($sformatf("%s to %0d: LIMIT %0d above sent plus backlog %0d", kind, s, limit, m_high[s]));
+      fail($sformatf("%s to %0d: LIMIT %0d above sent plus backlog %0d", kind, s, limit, m_high[s]
+           ));
     if (16'(limit - m_freed[s]) > WINDOW && newer(limit, m_freed[s]))
-      fail($sformatf("%s to %0d: LIMIT %0d beyond the window of FREED %0d", kind, s, limit,
-                     m_freed[s]));
+      fail($sformatf(
+           "%s to %0d: LIMIT %0d beyond the window of FREED %0d", kind, s, limit, m_freed[s]));
     if (newer(limit, m_limit[s])) begin
       m_granted_total[s] += 16'(limit - m_limit[s]);
       granted_total += 16'(limit - m_limit[s]);
@@ -343,8 +344,8 @@ module tb_credit_sched;
       if (!m_resync_owed[s]) fail($sformatf("RESYNC to %0d without a flow-down drop", s));
       if (m_up[s]) fail($sformatf("RESYNC to %0d while its flow is UP", s));
       if (cycle - m_last_resync[s] <= refresh)
-        fail($sformatf("RESYNC to %0d only %0d cycles after the last", s,
-                       cycle - m_last_resync[s]));
+        fail($sformatf("RESYNC to %0d only %0d cycles after the last", s, cycle - m_last_resync[s]
+             ));
       if (credit_msg_base != 16'd0) fail("RESYNC with a BASE");
       check_limit(s, credit_msg_limit, "RESYNC");
       m_resync_owed[s] = 1'b0;
@@ -357,8 +358,12 @@ module tb_credit_sched;
       // Only the refresh sends a count CREDIT without a new LIMIT
       if (credit_msg_limit == m_limit[s]) begin
         if (cycle - m_last_same[s] < refresh / 2)
-          fail($sformatf("CREDIT to %0d repeats LIMIT %0d %0d cycles after the last repeat", s,
-                         credit_msg_limit, cycle - m_last_same[s]));
+          fail($sformatf(
+               "CREDIT to %0d repeats LIMIT %0d %0d cycles after the last repeat",
+               s,
+               credit_msg_limit,
+               cycle - m_last_same[s]
+               ));
         m_last_same[s] = cycle;
       end
       if (credit_msg_base != 16'd0) fail("count CREDIT with a BASE");
@@ -371,10 +376,10 @@ module tb_credit_sched;
   // STATUS, configuration, drops and frees taken at the last edge
   // ---------------------------------------------------------------------------
   task automatic model_step();
-    int            s;
-    int            init_source;
-    int            flush_choice;
-    logic   [15:0] count;
+    int          s;
+    int          init_source;
+    int          flush_choice;
+    logic [15:0] count;
 
     expected_flush = -1;
     expected_sent_src = -1;
@@ -467,7 +472,7 @@ module tb_credit_sched;
     if (report_found && m_restart_before[report_found_src] && init_source != report_found_src &&
         m_up[report_found_src]) begin
       m_ack_owed[report_found_src] = 1'b1;
-      m_restart[report_found_src] = 1'b0;
+      m_restart[report_found_src]  = 1'b0;
     end
     report_found = report_taken && m_restart_before[report_taken_src] &&
         init_source != report_taken_src;
@@ -496,11 +501,16 @@ module tb_credit_sched;
     if (sent_valid !== (expected_sent_src >= 0))
       fail($sformatf("sent_valid %b, expected for source %0d", sent_valid, expected_sent_src));
     else if (sent_valid && (sent_src != expected_sent_src || sent_count != expected_sent_count))
-      fail($sformatf("sent_* %0d:%0d, expected %0d:%0d", sent_src, sent_count,
-                     expected_sent_src, expected_sent_count));
+      fail($sformatf(
+           "sent_* %0d:%0d, expected %0d:%0d",
+           sent_src,
+           sent_count,
+           expected_sent_src,
+           expected_sent_count
+           ));
     if (status_down_valid !== (expected_status_down >= 0))
-      fail($sformatf("status_down_valid %b, expected for %0d", status_down_valid,
-                     expected_status_down));
+      fail($sformatf(
+           "status_down_valid %b, expected for %0d", status_down_valid, expected_status_down));
     else if (status_down_valid && status_down_src != expected_status_down)
       fail($sformatf("status_down of %0d, expected %0d", status_down_src, expected_status_down));
     if (status_down_valid) count_status_down++;
@@ -533,8 +543,8 @@ module tb_credit_sched;
         m_ack_since[s] = cycle;
       end
       if (m_resync_owed[s] && cycle - m_resync_since[s] > resync_deadline) begin
-        fail($sformatf("no RESYNC to %0d for %0d cycles after its drop", s,
-                       cycle - m_resync_since[s]));
+        fail($sformatf(
+             "no RESYNC to %0d for %0d cycles after its drop", s, cycle - m_resync_since[s]));
         m_resync_since[s] = cycle;
       end
       if (refresh_check && m_up[s] && cycle - m_up_since[s] > refresh_deadline &&
@@ -552,8 +562,12 @@ module tb_credit_sched;
       granted_history.push_back(granted_total);
       bound = (longint'(rate_used) * (cycle - rate_start) + 255) / 256 + 1;
       if (granted_total > bound)
-        fail($sformatf("%0d cells granted in %0d cycles from an empty bucket at rate %0d",
-                       granted_total, cycle - rate_start, rate_used));
+        fail($sformatf(
+             "%0d cells granted in %0d cycles from an empty bucket at rate %0d",
+             granted_total,
+             cycle - rate_start,
+             rate_used
+             ));
       for (int span = 64; interval_check && span <= granted_history.size() - 1; span *= 2) begin
         longint cells;
         cells = granted_total - granted_history[granted_history.size()-1-span];
@@ -569,16 +583,16 @@ module tb_credit_sched;
   // ===========================================================================
   // Environment: the peers, the fabric and the reorder unit
   // ===========================================================================
-  int            p_state          [NUM_NODES];
-  int            p_timer          [NUM_NODES];
-  int            p_status_timer   [NUM_NODES];
-  logic   [15:0] p_limit          [NUM_NODES];
-  logic   [15:0] p_sent           [NUM_NODES];
-  logic   [15:0] p_number         [NUM_NODES];
-  int            p_backlog        [NUM_NODES];
-  int            p_epoch          [NUM_NODES];
-  bit            p_enabled        [NUM_NODES];
-  bit            p_silent         [NUM_NODES];
+  int          p_state       [NUM_NODES];
+  int          p_timer       [NUM_NODES];
+  int          p_status_timer[NUM_NODES];
+  logic [15:0] p_limit       [NUM_NODES];
+  logic [15:0] p_sent        [NUM_NODES];
+  logic [15:0] p_number      [NUM_NODES];
+  int          p_backlog     [NUM_NODES];
+  int          p_epoch       [NUM_NODES];
+  bit          p_enabled     [NUM_NODES];
+  bit          p_silent      [NUM_NODES];
 
   typedef struct {
     int          due;
@@ -601,22 +615,22 @@ module tb_credit_sched;
     status_t status;
   } status_msg_t;
 
-  credit_t       credits_flying   [$];
-  cell_t         cells_flying     [$];
-  status_msg_t   status_flying    [$];
-  status_t       status_directed  [$];
-  int            drops_waiting    [$];
-  int            flushes_waiting  [$];
-  int            flushes_due      [$];
+  credit_t            credits_flying    [        $];
+  cell_t              cells_flying      [        $];
+  status_msg_t        status_flying     [        $];
+  status_t            status_directed   [        $];
+  int                 drops_waiting     [        $];
+  int                 flushes_waiting   [        $];
+  int                 flushes_due       [        $];
 
-  logic   [15:0] r_expected       [NUM_NODES];
-  bit            r_stored         [NUM_NODES] [int];
-  bit            r_lost           [NUM_NODES] [int];
-  int            r_head_since     [NUM_NODES];
-  int            r_pointer = 0;
-  bit            hold_frees = 1'b0;
-  bit            hold_source      [NUM_NODES];
-  bit            traffic = 1'b1;
+  logic        [15:0] r_expected        [NUM_NODES];
+  bit                 r_stored          [NUM_NODES] [int];
+  bit                 r_lost            [NUM_NODES] [int];
+  int                 r_head_since      [NUM_NODES];
+  int                 r_pointer = 0;
+  bit                 hold_frees = 1'b0;
+  bit                 hold_source       [NUM_NODES];
+  bit                 traffic = 1'b1;
 
   task automatic env_reset();
     for (int s = 0; s < NUM_NODES; s++) begin
@@ -665,15 +679,16 @@ module tb_credit_sched;
       if (message.ack && (p_state[s] == PEER_INIT || p_state[s] == PEER_WAIT)) begin
         if (p_state[s] == PEER_INIT) p_timer[s] = peer_quiet;
         p_state[s] = PEER_WAIT;
-        p_sent[s] = message.base;
+        p_sent[s]  = message.base;
         p_limit[s] = message.limit;
       end else if (message.resync) begin
         if (p_state[s] == PEER_UP) begin
           p_state[s] = PEER_DOWN;
           p_timer[s] = peer_quiet;
         end
-      end else if ((p_state[s] == PEER_WAIT || p_state[s] == PEER_UP) &&
-                   newer(message.limit, p_limit[s])) begin
+      end else if ((p_state[s] == PEER_WAIT || p_state[s] == PEER_UP) && newer(
+              message.limit, p_limit[s]
+          )) begin
         p_limit[s] = message.limit;
       end
     end
@@ -707,10 +722,10 @@ module tb_credit_sched;
         default: begin
           if (traffic && newer(p_limit[s], p_sent[s]) && p_backlog[s] > 0) begin
             cell_t flying;
-            flying.due = cycle + rand_range(delay_min, delay_max);
-            flying.src = s;
+            flying.due   = cycle + rand_range(delay_min, delay_max);
+            flying.src   = s;
             flying.epoch = p_epoch[s];
-            flying.seq = p_sent[s];
+            flying.seq   = p_sent[s];
             if (rand_range(1, 1000) <= loss_percent * 10) r_lost[s][int'(p_sent[s])] = 1'b1;
             else cells_flying.push_back(flying);
             p_sent[s] = p_sent[s] + 1'b1;
@@ -742,9 +757,15 @@ module tb_credit_sched;
       cells_flying.delete(index);
       if (flying.epoch != p_epoch[flying.src]) continue;
       if (!rx_flow_up[flying.src]) drops_waiting.push_back(flying.src);
-      else if (16'(flying.seq - r_expected[flying.src]) < WINDOW) r_stored[flying.src][int'(flying.seq)] = 1'b1;
-      else fail($sformatf("cell %0d of source %0d outside the window at %0d", flying.seq, flying.src,
-                          r_expected[flying.src]));
+      else if (16'(flying.seq - r_expected[flying.src]) < WINDOW)
+        r_stored[flying.src][int'(flying.seq)] = 1'b1;
+      else
+        fail($sformatf(
+             "cell %0d of source %0d outside the window at %0d",
+             flying.seq,
+             flying.src,
+             r_expected[flying.src]
+             ));
     end
 
     if (hold_frees) return;
@@ -754,8 +775,11 @@ module tb_credit_sched;
     for (int step = 0; step < NUM_NODES && lane < LANES; step++) begin
       int s;
       s = (r_pointer + step) % NUM_NODES;
-      while (!hold_source[s] && lane < LANES && r_stored[s].exists(int'(r_expected[s])) &&
-             rand_range(1, 100) <= consumer_percent) begin
+      while (!hold_source[s] && lane < LANES && r_stored[s].exists(
+          int'(r_expected[s])
+      ) && rand_range(
+          1, 100
+      ) <= consumer_percent) begin
         r_stored[s].delete(int'(r_expected[s]));
         free_valid[lane] = 1'b1;
         free_src[lane*NODE_W+:NODE_W] = NODE_W'(s);
@@ -797,7 +821,7 @@ module tb_credit_sched;
     flushed_valid = 1'b0;
     if (flushes_waiting.size() != 0 && flushes_due[0] <= cycle) begin
       flushed_valid = 1'b1;
-      flushed_src = NODE_W'(flushes_waiting.pop_front());
+      flushed_src   = NODE_W'(flushes_waiting.pop_front());
       void'(flushes_due.pop_front());
       flushed_expected = r_expected[flushed_src];
     end
@@ -981,8 +1005,13 @@ module tb_credit_sched;
     acks = count_ack;
     while (count_ack == acks) @(negedge clk);
     if (ack_limit != limit_before || ack_base != p_sent[0])
-      fail($sformatf("ACK after the restart: LIMIT %0d BASE %0d, expected %0d %0d", ack_limit,
-                     ack_base, limit_before, p_sent[0]));
+      fail($sformatf(
+           "ACK after the restart: LIMIT %0d BASE %0d, expected %0d %0d",
+           ack_limit,
+           ack_base,
+           limit_before,
+           p_sent[0]
+           ));
 
     // The flow continues from the kept counts
     granted_before = m_granted_total[0];
@@ -1010,7 +1039,8 @@ module tb_credit_sched;
     directed_status(0, 16'h0004, 16'd0, 16'd0, 1'b0);
     started = cycle;
     while (m_limit[0] != 16'd6 && cycle - started < 40) @(negedge clk);
-    if (m_limit[0] != 16'd6) fail($sformatf("LIMIT %0d after the newer STATUS, expected 6", m_limit[0]));
+    if (m_limit[0] != 16'd6)
+      fail($sformatf("LIMIT %0d after the newer STATUS, expected 6", m_limit[0]));
     run(200);
     if (m_limit[0] != 16'd6) fail("the older STATUS moved the grants");
 
@@ -1030,7 +1060,8 @@ module tb_credit_sched;
     // A backlog below the credits outstanding gives a negative demand
     directed_status(0, 16'h0007, 16'd6, 16'd3, 1'b0);
     run(200);
-    if (m_limit[0] != 16'd16) fail($sformatf("LIMIT %0d after the backlog fell, expected 16", m_limit[0]));
+    if (m_limit[0] != 16'd16)
+      fail($sformatf("LIMIT %0d after the backlog fell, expected 16", m_limit[0]));
     directed_status(0, 16'h0008, 16'd16, 16'd5, 1'b0);
     run(100);
     if (m_limit[0] != 16'd21) fail($sformatf("LIMIT %0d, expected 21", m_limit[0]));
@@ -1097,7 +1128,7 @@ module tb_credit_sched;
     for (int round = 0; round < 40; round++) begin
       @(negedge clk);
       free_valid = 2'b01;
-      free_src = '0;
+      free_src   = '0;
       r_stored[0].delete(int'(r_expected[0]));
       r_expected[0] = r_expected[0] + 1'b1;
       @(negedge clk);
@@ -1159,11 +1190,11 @@ module tb_credit_sched;
     run(500);
     if (rx_flow_up[1]) fail("source 1 UP while disabled");
     cfg_peer_enable[3:2] = 2'b00;
-    cfg_peer_enable[5] = 1'b0;
+    cfg_peer_enable[5]   = 1'b0;
     run(2000);
-    cfg_peer_enable[1] = 1'b1;
+    cfg_peer_enable[1]   = 1'b1;
     cfg_peer_enable[3:2] = 2'b11;
-    cfg_peer_enable[5] = 1'b1;
+    cfg_peer_enable[5]   = 1'b1;
     run(3000);
     for (int s = 0; s < 6; s++) if (!rx_flow_up[s]) fail($sformatf("source %0d not back UP", s));
     node_active = 1'b0;
@@ -1221,8 +1252,13 @@ module tb_credit_sched;
     run(4000);
     for (int s = 0; s < 4; s++) begin
       if (p_backlog[s] != 0 || m_limit[s] != p_sent[s])
-        fail($sformatf("source %0d: backlog %0d left, LIMIT %0d, sent %0d", s, p_backlog[s],
-                       m_limit[s], p_sent[s]));
+        fail($sformatf(
+             "source %0d: backlog %0d left, LIMIT %0d, sent %0d",
+             s,
+             p_backlog[s],
+             m_limit[s],
+             p_sent[s]
+             ));
     end
   endtask
 
@@ -1232,7 +1268,8 @@ module tb_credit_sched;
     start_sources(NUM_NODES);
     run(12000);
     for (int s = 0; s < NUM_NODES; s++) begin
-      if (m_count_credits[s] < 20) fail($sformatf("source %0d got %0d CREDITs", s, m_count_credits[s]));
+      if (m_count_credits[s] < 20)
+        fail($sformatf("source %0d got %0d CREDITs", s, m_count_credits[s]));
     end
   endtask
 
@@ -1277,14 +1314,16 @@ module tb_credit_sched;
     start_sources(active_sources);
     for (int round = 0; round < 12; round++) begin
       run(rand_range(500, 2000));
-      case (rand_range(0, 3))
-        0: cfg_peer_enable[rand_range(0, active_sources - 1)] ^= 1'b1;
+      case (rand_range(
+          0, 3
+      ))
+        0: cfg_peer_enable[rand_range(0, active_sources-1)] ^= 1'b1;
         1: begin
           node_active = 1'b0;
           run(rand_range(1, 50));
           node_active = 1'b1;
         end
-        2: weights[rand_range(0, NUM_NODES - 1)] = rand_range(0, 9);
+        2: weights[rand_range(0, NUM_NODES-1)] = rand_range(0, 9);
         default: quantum = rand_range(1, 12);
       endcase
       apply_config();
