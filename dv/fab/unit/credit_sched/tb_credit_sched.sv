@@ -977,9 +977,18 @@ module tb_credit_sched;
   // ===========================================================================
   task automatic test_smoke();
     start_sources(active_sources);
-    run(6000);
+    run(3000);
+    cfg_peer_enable[1] = 1'b0;
+    run(600);
+    cfg_peer_enable[1] = 1'b1;
+    run(1500);
+    node_active = 1'b0;
+    run(30);
+    node_active = 1'b1;
+    run(3000);
     for (int s = 0; s < active_sources; s++) begin
       if (source_granted(s) == 0) fail($sformatf("source %0d was never granted", s));
+      if (!rx_flow_up[s]) fail($sformatf("source %0d not UP at the end", s));
     end
   endtask
 
@@ -1352,6 +1361,12 @@ module tb_credit_sched;
     status_drive = '{default: 0};
     status_taken = '{default: 0};
     case (test_name)
+      "smoke": begin
+        loss_percent = 1;
+        noise_percent = 5;
+        weights[1] = 2;
+        weights[2] = 3;
+      end
       "resync_rate": refresh = 200;
       "status_reorder": weights[0] = 8;
       "one_source_room_two": begin
