@@ -174,6 +174,7 @@ class fab_port;
   bit                rx_stall;
   real               p_link_ready;
   bit                link_up     [NL];
+  bit                in_offered  [NL];
 
   // what was sampled
   bit [31:0]         dest_up_prev;
@@ -208,7 +209,10 @@ class fab_port;
     hold_backlog = 0;
     active_from  = -1;
     foreach (out_shown[l]) out_shown[l] = 0;
-    foreach (link_up[l]) link_up[l] = 1;
+    foreach (link_up[l]) begin
+      link_up[l]    = 1;
+      in_offered[l] = 0;
+    end
     clear_upstream();
     tx_cycles        = 0;
     tx_accept_cycles = 0;

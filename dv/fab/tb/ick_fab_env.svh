@@ -74,11 +74,14 @@ function void fab_port::drive();
     if (fabric.link_ok[end_id][l] != link_up[l]) fabric.set_link(end_id, l, link_up[l]);
     vif.link_up[l]   <= link_up[l];
     vif.out_ready[l] <= link_up[l] && chance(p_link_ready);
-    if (link_up[l] && fabric.expire(end_id, l) && fabric.head(end_id, l, f)) begin
+    // a word once offered is held until taken, however late it gets
+    if (link_up[l] && (in_offered[l] || fabric.expire(end_id, l)) && fabric.head(end_id, l, f)) begin
+      in_offered[l] = 1;
       vif.in_valid[l] <= 1;
       vif.in_word[l]  <= f.word;
       vif.in_error[l] <= f.error;
     end else begin
+      in_offered[l]   = 0;
       vif.in_valid[l] <= 0;
       vif.in_word[l]  <= '0;
       vif.in_error[l] <= 0;
@@ -424,6 +427,18 @@ class fab_env;
       fail(ports[i].name, $sformatf("%s[%0d] reads %0d, model %0d to %0d", c.name(), index, v, lo, hi));
   endtask
 
+  // Cells that were lost in a flow that then restarted were skipped, or
+  // dropped by the restart, so they widen the range.
+  task check_lost(int i, int s);
+    bit [31:0] v;
+    int self = ports[i].cfg.node_id;
+    longint lo = sb.lost[s][self] - models[i].lost_base[s] + sb.tail_lost(s, self);
+    longint hi = lo + sb.lost_maybe[s][self] - models[i].maybe_base[s] + sb.tail_lost(s, self, 1);
+    ports[i].apb.read(counter_addr(C_RX_LOST, s), v);
+    if (longint'(v) < lo || longint'(v) > hi)
+      fail(ports[i].name, $sformatf("C_RX_LOST[%0d] reads %0d, model %0d to %0d", s, v, lo, hi));
+  endtask
+
   // With live set the traffic still runs, and RX_LOST, which the model
   // learns only when a later cell leaves, is not read.
   task check_counters(int i, bit live = 0, bit clean = 1);
@@ -439,7 +454,7 @@ class fab_env;
       check_counter(i, C_TX_SENT, n);
       check_counter(i, C_TX_NO_CREDIT, n);
       check_counter(i, C_RX_DELIVERED, n);
-      if (!live) check_counter(i, C_RX_LOST, n, sb.lost[n][self] + sb.tail_lost(n, self));
+      if (!live) check_lost(i, n);
       check_counter(i, C_RX_OUT_OF_WINDOW, n, 0);
       if (clean) begin
         check_counter(i, C_RX_STALE, n, 0);

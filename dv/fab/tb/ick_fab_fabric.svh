@@ -10,6 +10,7 @@ typedef struct {
   word_t  word;
   bit     error;
   longint sent_at;
+  longint stalls_at;
 } flight_t;
 
 // -----------------------------------------------------------------------------
@@ -82,6 +83,7 @@ class fab_fabric;
   int            node_end  [NN];
   bit            link_ok   [MAX_ENDS][NL];
   flight_t       queue     [MAX_ENDS][NL][$];
+  longint        stalls    [MAX_ENDS][NL];
   fab_fault      faults    [$];
   fab_scoreboard sb;
 
@@ -108,7 +110,10 @@ class fab_fabric;
     p_ready       = 1.0;
     foreach (node_end[n]) node_end[n] = -1;
     foreach (link_ok[e, l]) link_ok[e][l] = 1;
-    foreach (words_sent[e, l]) words_sent[e][l] = 0;
+    foreach (words_sent[e, l]) begin
+      words_sent[e][l] = 0;
+      stalls[e][l]     = 0;
+    end
     words_lost       = 0;
     data_lost        = 0;
     data_errors      = 0;
@@ -153,6 +158,7 @@ class fab_fabric;
     f.word    = w;
     f.error   = error;
     f.sent_at = now;
+    f.stalls_at = stalls[e][l];
     i = queue[e][l].size();
     while (i > 0 && queue[e][l][i-1].due > f.due) i--;
     queue[e][l].insert(i, f);
@@ -239,15 +245,20 @@ class fab_fabric;
   // ---------------------------------------------------------------------------
   // A receiving link takes one word a cycle, so a burst to one node queues.
   // The fabric delivers or discards every word within its maximum delay, so
-  // a word that has waited past it is discarded before it is offered. A
-  // directed fault can set a longer delay of its own.
+  // a word that has waited past it is discarded before it is offered. Cycles
+  // in which the receiver held its link not ready do not count, because that
+  // wait is the receiver's own. A directed fault can set a longer delay.
   function int max_delay();
     return delay_max + queue_grace;
   endfunction
 
+  function void stalled(int e, int l);
+    stalls[e][l]++;
+  endfunction
+
   function bit expire(int e, int l);
     while (queue[e][l].size() > 0 && queue[e][l][0].due <= now &&
-           now - queue[e][l][0].due > queue_grace) begin
+           (now - queue[e][l][0].due) - (stalls[e][l] - queue[e][l][0].stalls_at) > queue_grace) begin
       flight_t f = queue[e][l].pop_front();
       words_late++;
       if (!f.error) lose(decode(f.word), "late");

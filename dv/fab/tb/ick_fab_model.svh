@@ -85,6 +85,8 @@ class fab_model;
   longint        cnt         [counter_t][NN];
   longint        cnt_lo      [counter_t][NN];
   longint        clr_lo      [counter_t][NN];
+  longint        lost_base   [NN];
+  longint        maybe_base  [NN];
   longint        clr_hi      [counter_t][NN];
 
   // figures
@@ -152,6 +154,11 @@ class fab_model;
     end
     arrived_at.delete();
     in_order.delete();
+    // the block's LOST counts start again here
+    foreach (lost_base[s]) begin
+      lost_base[s]  = sb.lost[s][cfg.node_id];
+      maybe_base[s] = sb.lost_maybe[s][cfg.node_id];
+    end
     granted_total = 0;
     rate_from     = now;
     last_taken_at = -1;
@@ -637,8 +644,11 @@ function void fab_port::sample();
 
   // link receive
   for (int l = 0; l < NL; l++)
+    if (vif.in_valid[l] && !vif.in_ready[l]) fabric.stalled(end_id, l);
+  for (int l = 0; l < NL; l++)
     if (vif.in_valid[l] && vif.in_ready[l]) begin
       flight_t f;
+      in_offered[l] = 0;
       if (!fabric.head(end_id, l, f)) fail(name, $sformatf("link %0d: word taken that was not offered", l));
       else begin
         fabric.taken(end_id, l);
@@ -647,6 +657,10 @@ function void fab_port::sample();
     end
 
   // receive lanes, lane 0 first
+  if ($test$plusargs("RX_TRACE"))
+    for (int l = 0; l < LANES; l++)
+      if (vif.rx_valid[l])
+        note(name, $sformatf("lane %0d presents %08h of %0d, ready %0d", l, vif.rx_data[l], vif.rx_src[l], vif.rx_ready[l]));
   for (int l = 0; l < LANES; l++)
     if (vif.rx_valid[l] && vif.rx_ready[l]) begin
       rx_cells++;

@@ -28,6 +28,7 @@ class fab_scoreboard;
   longint    sent      [NN][NN];
   longint    delivered [NN][NN];
   longint    lost      [NN][NN];
+  longint    lost_maybe [NN][NN];
   longint    flushed   [NN][NN];
   longint    fabric_lost_count;
   longint    last_delivery;
@@ -38,6 +39,7 @@ class fab_scoreboard;
       sent[s][d]      = 0;
       delivered[s][d] = 0;
       lost[s][d]      = 0;
+      lost_maybe[s][d] = 0;
       flushed[s][d]   = 0;
     end
     fabric_lost_count = 0;
@@ -106,7 +108,11 @@ class fab_scoreboard;
     end
     for (int i = 0; i < k; i++) begin
       sb_entry_t e = pending[src][dst].pop_front();
-      if (lost_set.exists(e.data)) begin
+      if (lost_set.exists(e.data) && e.flushable) begin
+        // skipped before the restart, or flushed by it
+        lost_maybe[src][dst]++;
+        lost_set.delete(e.data);
+      end else if (lost_set.exists(e.data)) begin
         lost[src][dst]++;
         lost_set.delete(e.data);
       end else if (e.flushable) begin
@@ -153,10 +159,10 @@ class fab_scoreboard;
     return n;
   endfunction
 
-  function int tail_lost(int src, int dst);
+  function int tail_lost(int src, int dst, bit maybe = 0);
     int n = 0;
     for (int i = 0; i < pending[src][dst].size(); i++)
-      if (lost_set.exists(pending[src][dst][i].data)) n++;
+      if (lost_set.exists(pending[src][dst][i].data) && pending[src][dst][i].flushable == maybe) n++;
     return n;
   endfunction
 

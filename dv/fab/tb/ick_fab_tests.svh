@@ -290,7 +290,7 @@ class fab_tests;
           int s = env.cfgs[j].node_id;
           int d = env.cfgs[i].node_id;
           env.check_counter(i, C_RX_DELIVERED, s);
-          env.check_counter(i, C_RX_LOST, s, env.sb.lost[s][d] + env.sb.tail_lost(s, d));
+          env.check_lost(i, s);
           env.check_counter(i, C_TX_SENT, s);
         end
     end
@@ -378,7 +378,7 @@ class fab_tests;
     model.check_latency = 1;
     traffic_to_dut(U_BERNOULLI, 0.05);
     traffic_from_dut(U_BERNOULLI, 0.05);
-    env.cycles(4000);
+    env.cycles(8000);
     figure("transmit handshake to link", model.max_tx_latency, "cycles", "<= 4");
     figure("link handshake to receive lane, in order", model.max_rx_latency, "cycles", "<= 8");
     figure("CREDIT to first pulse", model.max_credit_latency, "cycles", "<= 6");
@@ -1156,11 +1156,11 @@ class fab_tests;
     rows.push_back('{R_PEER_ENABLE, 32'hffffffff, 32'hffffffff, 0});
     rows.push_back('{R_LINK_ENABLE, 32'hf, 32'hf, 0});
     rows.push_back('{R_QUANTUM, 8, 32'hff, 0});
-    rows.push_back('{R_RATE, 32'h200, 32'h1ff, 0});
+    rows.push_back('{R_RATE, 32'h200, 32'h3ff, 0});
     rows.push_back('{R_BUCKET_DEPTH, 64, 32'hffff, 0});
     rows.push_back('{R_LOSS_TIMEOUT, 4096, 32'hffff, 0});
     rows.push_back('{R_QUIET_TIME, 4096, 32'hffff, 0});
-    rows.push_back('{R_REFRESH_PERIOD, 1024, 32'hff00, 0});
+    rows.push_back('{R_REFRESH_PERIOD, 1024, 32'hffff, 0});
     rows.push_back('{R_STATUS_STEP, 32, 32'hffff, 0});
     for (int s = 0; s < NN; s++) rows.push_back('{R_WEIGHT + 4 * s, 1, 32'hff, 0});
 
@@ -1187,8 +1187,10 @@ class fab_tests;
     // read and write registers keep their fields and read other bits as zero
     foreach (rows[i])
       if (!rows[i].ro && rows[i].addr != R_NODE_CONTROL) begin
+        // every pattern keeps within the rules of its field
         bit [31:0] pattern = (rows[i].mask & 32'h5a5a5a5a) | (rows[i].addr == R_QUANTUM ? 32'h4 : 0);
         if (rows[i].addr == R_STATUS_STEP || rows[i].addr == R_REFRESH_PERIOD) pattern |= 32'h100;
+        if (rows[i].addr == R_RATE) pattern = 32'h15a;
         dut.apb.write(rows[i].addr, pattern | ~rows[i].mask);
         dut.apb.read(rows[i].addr, v);
         check(v == pattern, $sformatf("register %04h: wrote %08h, read %08h", rows[i].addr, pattern, v));
