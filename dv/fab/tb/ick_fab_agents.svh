@@ -172,6 +172,7 @@ class fab_port;
   // consumer and links
   real               p_rx_ready;
   bit                rx_stall;
+  bit                rx_together;
   real               p_link_ready;
   bit                link_up     [NL];
   bit                in_offered  [NL];
@@ -201,6 +202,7 @@ class fab_port;
     traffic     = new();
     p_tx_valid  = 1.0;
     p_rx_ready  = 1.0;
+    rx_together = $test$plusargs("RX_LANES_TOGETHER");
     p_link_ready = 1.0;
     rx_stall    = 0;
     use_credits = 1;

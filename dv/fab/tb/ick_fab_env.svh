@@ -88,8 +88,13 @@ function void fab_port::drive();
     end
   end
 
-  // consumer
-  for (int l = 0; l < LANES; l++) vif.rx_ready[l] <= !rx_stall && chance(p_rx_ready);
+  // consumer; one that takes its lanes together draws once for both
+  if (rx_together) begin
+    bit ready = !rx_stall && chance(p_rx_ready);
+    for (int l = 0; l < LANES; l++) vif.rx_ready[l] <= ready;
+  end else begin
+    for (int l = 0; l < LANES; l++) vif.rx_ready[l] <= !rx_stall && chance(p_rx_ready);
+  end
 endfunction
 
 function void fab_port::discarded(int l, word_t w);

@@ -41,6 +41,8 @@ class fab_tests;
   // Every node enables exactly the nodes that exist.
   task start(int num_peers, int timeout = 200, int refresh = 400);
     bit [31:0] present = 0;
+    // the throughput targets assume a fabric that loses nothing
+    if ($test$plusargs("NO_DISCARD")) env.fabric.queue_grace = 100000;
     foreach (env.cfgs[i]) begin
       set_times(env.cfgs[i], base_quiet, timeout, refresh);
       present[env.cfgs[i].node_id] = 1;
@@ -188,11 +190,13 @@ class fab_tests;
     foreach (env.peers[k])
       for (int s = 10; s < 14; s++)
         if (s != env.peers[k].node_id() && k != 1)
-          check(env.peers[k].lost[s] == env.sb.lost[s][env.peers[k].node_id()] +
-                                         env.sb.tail_lost(s, env.peers[k].node_id()) ||
-                 env.sb.flushed[s][env.peers[k].node_id()] > 0,
-                 $sformatf("peer %0d: LOST from %0d is %0d, scoreboard %0d", env.peers[k].node_id(), s,
-                           env.peers[k].lost[s], env.sb.lost[s][env.peers[k].node_id()]));
+          begin
+            int d = env.peers[k].node_id();
+            longint lo = env.sb.lost[s][d] + env.sb.tail_lost(s, d);
+            longint hi = lo + env.sb.lost_maybe[s][d] + env.sb.tail_lost(s, d, 1);
+            check(env.peers[k].lost[s] >= lo && env.peers[k].lost[s] <= hi,
+                  $sformatf("peer %0d: LOST from %0d is %0d, scoreboard %0d to %0d", d, s, env.peers[k].lost[s], lo, hi));
+          end
     check(env.sb.total_delivered() > 10000, "too few cells delivered");
   endtask
 
@@ -360,15 +364,23 @@ class fab_tests;
   task t_rx_rate();
     longint c0;
     longint r0;
+    longint g0;
     real share;
     start(8);
     traffic_to_dut(U_SATURATE, 1.0);
     env.cycles(1500);
     c0 = now;
     r0 = dut.rx_cells;
+    g0 = model.granted_total;
     env.cycles(4000);
     share = real'(dut.rx_cells - r0) / real'(2 * (now - c0));
     figure("receive lane deliveries per lane-cycle", 100.0 * share, "%", ">= 99%");
+    figure("cells granted per cycle", real'(model.granted_total - g0) / real'(now - c0), "cells/cycle", "2.0");
+    begin
+      longint st = 0;
+      for (int l = 0; l < NL; l++) st += env.fabric.stalls[dut.end_id][l];
+      figure("link receive cycles not ready", real'(st), "link-cycles", "none");
+    end
     check(share >= 0.99, $sformatf("receive lanes delivered on %0.3f%% of lane-cycles", 100.0 * share));
     finish();
   endtask
