@@ -181,13 +181,15 @@ Specification. Figures are printed by each test on lines that begin with
    fab_env_selftest                1       Four peer nodes through a lossy fabric with a peer reset,   none
                                            without the block: order, loss and LOST counts
    fab_smoke                       1, 2    Four peers, light traffic both ways; node 5 in seed 2       4 to 9
-   fab_random                      1 to 3  Eight peers, loss, check errors, lost and repeated control  6, 8
+   fab_random                      1 to 4  Eight peers, loss, check errors, lost and repeated control  6, 8
                                            messages, link and consumer backpressure, on/off sources;
-                                           seed 3 at ``WINDOW`` 16
-   fab_system                      1, 2    Four blocks, every flow end to end with loss and repeats;   13
-                                           seed 2 sends most cells to one block
-   fab_system_reset                1       Four blocks, two of them reset and configured again under   3.2, 6.4
-                                           traffic; every flow end to end
+                                           seed 3 at ``WINDOW`` 16, seed 4 with both readies together
+   fab_system                      1 to 4  Four blocks, every flow end to end with loss and repeats;   13
+                                           seeds 2 and 4 send most cells to one block, seeds 3 and 4
+                                           take both readies together
+   fab_system_reset                1, 2    Four blocks, two of them reset and configured again under   3.2, 6.4
+                                           traffic; every flow end to end; seed 2 takes both readies
+                                           together
    fab_tx_full_rate                1       Both lanes accept on every cycle, random destinations       4.2, 13
    fab_rx_rate                     1       Eight saturating sources, receive lanes busy at least 99%   13
    fab_latency                     1       Lane to link at most 4, link to lane at most 8, CREDIT to   13
@@ -196,8 +198,9 @@ Specification. Figures are printed by each test on lines that begin with
                                            of the weight shares over 20,000 cycles
    fab_rate_accuracy               1       RATE 256 and 384, delivered rate within 1%                  9.1, 13
    fab_single_flow                 1       One flow alone delivers at least 0.95 cells per cycle       13
-   fab_no_window_drop              1, 2    Saturating bursts, repeated control messages and consumer   8.2, 13
-                                           stalls; no OUT_OF_WINDOW anywhere; seed 2 at ``WINDOW`` 16
+   fab_no_window_drop              1 to 3  Saturating bursts, repeated control messages and consumer   8.2, 13
+                                           stalls; no OUT_OF_WINDOW anywhere; seed 2 at ``WINDOW`` 16,
+                                           seed 3 with both readies together
    fab_loss_recovery               1       Six lost cells, each skipped no earlier than the timeout    8.3, 13
                                            and within twice the timeout plus 8 cycles of its gap
                                            being known
@@ -254,23 +257,58 @@ quiet time plus 40 cycles, so that their first INIT finds the block active.
 ==========
 
 The figures of section 13 of the specification are measured by the tests
-below, in steady state after the flows are up.
+below, in steady state after the flows are up. The throughput tests run with
+``+NO_DISCARD``, a fabric that delays but loses nothing, as the targets
+assume. The measured column gives the value of seed 1.
 
 .. table:: Measured figures
 
-   ==========================================  ==========================  ======================
-   Figure                                      Test                        Target
-   ==========================================  ==========================  ======================
-   Transmit lane accepts                       fab_tx_full_rate            100% of lane-cycles
-   Receive lane deliveries                     fab_rx_rate                 99% of lane-cycles
-   Lane to link, link to lane, CREDIT to       fab_latency                 4, 8 and 6 cycles
-   first pulse
-   Shares of weights 1:2:4:8                   fab_credit_shares           within 2% of 1/15,
-                                                                           2/15, 4/15, 8/15
-   Delivered rate at 1.0 and 1.5               fab_rate_accuracy           within 1%
-   One flow                                    fab_single_flow             0.95 cells per cycle
-   Skip time after a gap is known              fab_loss_recovery           timeout to twice the
-                                                                           timeout plus 8
-   Back up after a peer reset                  fab_peer_reset              two quiet times plus
-                                                                           two refresh periods
-   ==========================================  ==========================  ======================
+   ==========================================  ==========================  ======================  ===================
+   Figure                                      Test                        Target                  Measured
+   ==========================================  ==========================  ======================  ===================
+   Transmit lane accepts                       fab_tx_full_rate            100% of lane-cycles     100%
+   Receive lane deliveries                     fab_rx_rate                 99% of lane-cycles      96.6%
+   Lane to link                                fab_latency                 4 cycles                3 cycles
+   Link to lane, in order                      fab_latency                 8 cycles                7 cycles
+   CREDIT to first pulse                       fab_latency                 6 cycles                5 cycles
+   Shares of weights 1:2:4:8                   fab_credit_shares           within 2% of 1/15,      6.668%, 13.339%,
+                                                                           2/15, 4/15, 8/15        26.674%, 53.319%
+   Delivered rate at RATE 256 and 384          fab_rate_accuracy           within 1%               0.998, 1.501
+   One flow                                    fab_single_flow             0.95 cells per cycle    0.9995
+   Skip time after a gap is known              fab_loss_recovery           200 to 408 cycles plus  217 to 241 cycles
+                                                                           the release
+   Back up after a peer reset                  fab_peer_reset              1,400 cycles            1,020 cycles
+   ==========================================  ==========================  ======================  ===================
+
+6. Known failures
+=================
+
+The runs marked ``xfail`` in ``dv/fab/tb/tests.txt`` are listed below with
+their reason.
+
+.. table:: Known failures
+
+   ==============================  =========  ==============================================================
+   Test                            Seeds      Reason
+   ==============================  =========  ==============================================================
+   fab_random                      1, 2       The block presents two cells of one source on both receive
+   fab_no_window_drop              1          lanes, and a consumer that takes lane 1 alone receives the
+   fab_system                      1, 2       younger cell first. Section 4.7 of the specification refers to
+   fab_system_reset                1          a presentation rule that it does not give. The same tests pass
+                                              with ``+RX_LANES_TOGETHER``, a consumer that raises both
+                                              readies together
+   fab_rx_rate                     1          The receive lanes deliver on 96.6% of cycles while the credit
+                                              scheduler grants 2.0 cells per cycle; the target is 99%
+   fab_random                      3          The block does not elaborate at ``WINDOW`` 16: the credit
+   fab_no_window_drop              2          scheduler has a replication count that is negative at that
+   fab_stalled_consumer            2          size
+   ==============================  =========  ==============================================================
+
+7. Not covered
+==============
+
+The runs from a random initial state (the runner's ``twostate`` option) are
+not listed, because the runner applies the random state to ``ick_tm`` only.
+The block runs at the product size and at ``WINDOW`` 16; other sizes of
+``NUM_NODES`` and ``NUM_LINKS`` are not run, because the testbench's
+interface has the product widths.
