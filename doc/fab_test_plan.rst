@@ -199,8 +199,8 @@ Specification. Figures are printed by each test on lines that begin with
    fab_rate_accuracy               1       RATE 256 and 384, delivered rate within 1%                  9.1, 13
    fab_single_flow                 1       One flow alone delivers at least 0.95 cells per cycle       13
    fab_no_window_drop              1 to 3  Saturating bursts, repeated control messages and consumer   8.2, 13
-                                           stalls; no OUT_OF_WINDOW anywhere; seed 2 at ``WINDOW`` 16,
-                                           seed 3 with both readies together
+                                           stalls, no OUT_OF_WINDOW anywhere; seed 2 at ``WINDOW`` 16
+                                           and seed 3 with both readies together
    fab_loss_recovery               1       Six lost cells, each skipped no earlier than the timeout    8.3, 13
                                            and within twice the timeout plus 8 cycles of its gap
                                            being known
