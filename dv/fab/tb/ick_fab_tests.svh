@@ -251,19 +251,24 @@ class fab_tests;
   // ---------------------------------------------------------------------------
   // Four blocks through the fabric
   // ---------------------------------------------------------------------------
-  task t_system();
-    if (env.ports.size() < 4) $fatal(1, "fab_system needs NUM_DUTS=4");
+  // The four blocks enable one another and start their flows
+  task start_system();
+    if (env.ports.size() < 4) $fatal(1, "%s needs NUM_DUTS=4", name);
     foreach (env.cfgs[i]) begin
       set_times(env.cfgs[i], base_quiet, 200, 400);
       env.cfgs[i].peer_enable = 32'hf << self;
     end
+    env.reset_all();
+    foreach (env.ports[i]) env.configure(i);
+    env.wait_up(name, up_limit(400));
+  endtask
+
+  task t_system();
     env.fabric.p_loss        = 0.005;
     env.fabric.p_error       = 0.002;
     env.fabric.p_loss_ctrl   = 0.005;
     env.fabric.p_repeat_ctrl = 0.02;
-    env.reset_all();
-    foreach (env.ports[i]) env.configure(i);
-    env.wait_up(name, up_limit(400));
+    start_system();
     // with +HOTSPOT every block sends most of its cells to the first one
     foreach (env.ports[i]) begin
       env.ports[i].p_rx_ready = 0.9;
@@ -306,14 +311,7 @@ class fab_tests;
   // the others see its flows restart, with the counts continuing at their
   // end and starting from zero at its own.
   task t_system_reset();
-    if (env.ports.size() < 4) $fatal(1, "fab_system_reset needs NUM_DUTS=4");
-    foreach (env.cfgs[i]) begin
-      set_times(env.cfgs[i], base_quiet, 200, 400);
-      env.cfgs[i].peer_enable = 32'hf << self;
-    end
-    env.reset_all();
-    foreach (env.ports[i]) env.configure(i);
-    env.wait_up(name, up_limit(400));
+    start_system();
     foreach (env.ports[i]) begin
       env.ports[i].p_rx_ready = 0.9;
       foreach (env.ports[j])
