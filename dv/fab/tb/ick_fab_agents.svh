@@ -91,8 +91,10 @@ class fab_apb;
     vif.pprot   <= 3'($urandom_range(7));
     @(posedge vif.pclk);
     vif.penable <= 1;
+    // PREADY is read at the falling edge, before the rising edge that ends
+    // the transfer
     forever begin
-      @(posedge vif.pclk);
+      @(negedge vif.pclk);
       if (!vif.presetn) break;
       if (vif.pready === 1'b1) begin
         rdata = vif.prdata;
@@ -105,6 +107,7 @@ class fab_apb;
         break;
       end
     end
+    @(posedge vif.pclk);
     idle();
     lock.put();
   endtask

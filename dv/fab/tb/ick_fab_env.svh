@@ -162,11 +162,15 @@ class fab_env;
   // ---------------------------------------------------------------------------
   // Cycle loop
   // ---------------------------------------------------------------------------
+  // Ports are sampled at the falling edge, where every output register and
+  // every input driven at the last rising edge is settled, so the handshakes
+  // of the next rising edge are known without a race between simulators.
+  // Inputs are driven at the rising edge with nonblocking assignments.
   task run();
     running = 1;
     fork
       forever begin
-        @(posedge vifs[0].clk);
+        @(negedge vifs[0].clk);
         now++;
         foreach (ports[i]) begin
           for (int l = 0; l < NL; l++) begin
@@ -185,6 +189,7 @@ class fab_env;
           for (int l = 0; l < NL; l++)
             if (ports[i].vif.out_valid[l] && ports[i].vif.out_ready[l]) ports[i].out_shown[l] = 0;
         end
+        @(posedge vifs[0].clk);
         foreach (peers[i]) peers[i].step();
         foreach (ports[i]) ports[i].drive();
       end

@@ -36,6 +36,7 @@ class fab_model;
   fab_cfg        cfg;
   fab_scoreboard sb;
   bit            check_latency;
+  bit            trace;
   bit            check_tx_latency;
   int            expire_after;
 
@@ -109,6 +110,7 @@ class fab_model;
     this.cfg  = cfg;
     this.sb   = sb;
     check_latency    = 0;
+    trace            = $test$plusargs("MODEL_TRACE");
     check_tx_latency = 1;
     expire_after     = 6;
     reset();
@@ -320,6 +322,7 @@ class fab_model;
   endfunction
 
   function void dest_up_change(int d, bit up);
+    if (trace) note(name, $sformatf("m_dest_up[%0d] = %0d in state %0d", d, up, tx_state[d]));
     if (up) begin
       if (d == cfg.node_id) fail(name, $sformatf("m_dest_up rose for the node's own number %0d", d));
       if (tx_state[d] != S_WAIT)
@@ -405,11 +408,13 @@ class fab_model;
   function void status_out(msg_t m, longint shown_at);
     int  d = m.dst;
     bit  ok = 0;
+    if (trace) note(name, $sformatf("state %0d, sends %s shown at %0d", tx_state[d], msg_text(m), shown_at));
     status_msgs++;
     status_number(d, m.number);
     if (m.init) begin
+      // an INIT placed before the block took the ACK leaves the flow in WAIT
       if (tx_state[d] == S_UP) fail(name, $sformatf("STATUS with INIT to %0d while its flow is up", d));
-      else tx_state[d] = S_INIT;
+      else if (!(tx_state[d] == S_WAIT && shown_at <= tx_ack_at[d] + 8)) tx_state[d] = S_INIT;
       return;
     end
     if (tx_state[d] != S_WAIT && tx_state[d] != S_UP && shown_at > tx_down_at[d] + 4)
@@ -522,6 +527,7 @@ class fab_model;
 
   function void credit_in(msg_t m);
     int d = m.src;
+    if (trace && (m.ack || m.resync)) note(name, $sformatf("state %0d, takes %s", tx_state[d], msg_text(m)));
     if (last_credit_in_at[d] == now) hit("two_credits_one_source");
     last_credit_in_at[d] = now;
     if (m.resync) hit("resync_taken");
