@@ -267,17 +267,17 @@ assume. The measured column gives the value of seed 1.
    Figure                                      Test                        Target                  Measured
    ==========================================  ==========================  ======================  ===================
    Transmit lane accepts                       fab_tx_full_rate            100% of lane-cycles     100%
-   Receive lane deliveries                     fab_rx_rate                 99% of lane-cycles      96.6%
+   Receive lane deliveries                     fab_rx_rate                 99% of lane-cycles      95.4%
    Lane to link                                fab_latency                 4 cycles                3 cycles
    Link to lane, in order                      fab_latency                 8 cycles                7 cycles
    CREDIT to first pulse                       fab_latency                 6 cycles                5 cycles
-   Shares of weights 1:2:4:8                   fab_credit_shares           within 2% of 1/15,      6.668%, 13.339%,
-                                                                           2/15, 4/15, 8/15        26.674%, 53.319%
-   Delivered rate at RATE 256 and 384          fab_rate_accuracy           within 1%               0.998, 1.501
+   Shares of weights 1:2:4:8                   fab_credit_shares           within 2% of 1/15,      6.664%, 13.337%,
+                                                                           2/15, 4/15, 8/15        26.688%, 53.312%
+   Delivered rate at RATE 256 and 384          fab_rate_accuracy           within 1%               0.999, 1.499
    One flow                                    fab_single_flow             0.95 cells per cycle    0.9995
    Skip time after a gap is known              fab_loss_recovery           200 to 408 cycles plus  217 to 241 cycles
                                                                            the release
-   Back up after a peer reset                  fab_peer_reset              1,400 cycles            1,020 cycles
+   Back up after a peer reset                  fab_peer_reset              1,400 cycles            1,054 cycles
    ==========================================  ==========================  ======================  ===================
 
 6. Known failures
@@ -297,7 +297,7 @@ their reason.
    fab_system_reset                1          a presentation rule that it does not give. The same tests pass
                                               with ``+RX_LANES_TOGETHER``, a consumer that raises both
                                               readies together
-   fab_rx_rate                     1          The receive lanes deliver on 96.6% of cycles while the credit
+   fab_rx_rate                     1          The receive lanes deliver on 95.4% of cycles while the credit
                                               scheduler grants 2.0 cells per cycle; the target is 99%
    fab_random                      3          The block does not elaborate at ``WINDOW`` 16: the credit
    fab_no_window_drop              2          scheduler has a replication count that is negative at that
