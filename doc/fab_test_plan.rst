@@ -206,7 +206,7 @@ Specification. Figures are printed by each test on lines that begin with
                                            being known
    fab_control_loss                1       A lost STATUS and CREDIT in each direction healed within    9.2, 13
                                            one refresh period
-   fab_link_down                   1       Links 1 and 3 down in turn under traffic with link          4.5
+   fab_link_down                   1, 5    Links 1 and 3 down in turn under traffic with link          4.5
                                            backpressure, then link 2 disabled by ``LINK_ENABLE``:
                                            discards counted and flagged, nothing sent on a disabled
                                            link

@@ -287,7 +287,11 @@ class fab_env;
   endtask
 
   // A live change of the link enables
+  // A link being disabled may drop its word as soon as the write is served,
+  // before the transfer ends, so the mask is taken first.
   task set_link_enable(int i, bit [3:0] mask);
+    bit [3:0] keep = ports[i].cfg.link_enable & mask;
+    ports[i].cfg.link_enable = keep;
     ports[i].apb.write(R_LINK_ENABLE, mask);
     ports[i].cfg.link_enable = mask;
   endtask
