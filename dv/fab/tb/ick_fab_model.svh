@@ -36,6 +36,7 @@ class fab_model;
   fab_cfg        cfg;
   fab_scoreboard sb;
   bit            check_latency;
+  bit            trace;
   bit            check_tx_latency;
   int            expire_after;
 
@@ -85,6 +86,8 @@ class fab_model;
   longint        cnt         [counter_t][NN];
   longint        cnt_lo      [counter_t][NN];
   longint        clr_lo      [counter_t][NN];
+  longint        lost_base   [NN];
+  longint        maybe_base  [NN];
   longint        clr_hi      [counter_t][NN];
 
   // figures
@@ -107,6 +110,7 @@ class fab_model;
     this.cfg  = cfg;
     this.sb   = sb;
     check_latency    = 0;
+    trace            = $test$plusargs("MODEL_TRACE");
     check_tx_latency = 1;
     expire_after     = 6;
     reset();
@@ -152,6 +156,11 @@ class fab_model;
     end
     arrived_at.delete();
     in_order.delete();
+    // the block's LOST counts start again here
+    foreach (lost_base[s]) begin
+      lost_base[s]  = sb.lost[s][cfg.node_id];
+      maybe_base[s] = sb.lost_maybe[s][cfg.node_id];
+    end
     granted_total = 0;
     rate_from     = now;
     last_taken_at = -1;
@@ -313,6 +322,7 @@ class fab_model;
   endfunction
 
   function void dest_up_change(int d, bit up);
+    if (trace) note(name, $sformatf("m_dest_up[%0d] = %0d in state %0d", d, up, tx_state[d]));
     if (up) begin
       if (d == cfg.node_id) fail(name, $sformatf("m_dest_up rose for the node's own number %0d", d));
       if (tx_state[d] != S_WAIT)
@@ -398,11 +408,13 @@ class fab_model;
   function void status_out(msg_t m, longint shown_at);
     int  d = m.dst;
     bit  ok = 0;
+    if (trace) note(name, $sformatf("state %0d, sends %s shown at %0d", tx_state[d], msg_text(m), shown_at));
     status_msgs++;
     status_number(d, m.number);
     if (m.init) begin
+      // an INIT placed before the block took the ACK leaves the flow in WAIT
       if (tx_state[d] == S_UP) fail(name, $sformatf("STATUS with INIT to %0d while its flow is up", d));
-      else tx_state[d] = S_INIT;
+      else if (!(tx_state[d] == S_WAIT && shown_at <= tx_ack_at[d] + 8)) tx_state[d] = S_INIT;
       return;
     end
     if (tx_state[d] != S_WAIT && tx_state[d] != S_UP && shown_at > tx_down_at[d] + 4)
@@ -515,6 +527,7 @@ class fab_model;
 
   function void credit_in(msg_t m);
     int d = m.src;
+    if (trace && (m.ack || m.resync)) note(name, $sformatf("state %0d, takes %s", tx_state[d], msg_text(m)));
     if (last_credit_in_at[d] == now) hit("two_credits_one_source");
     last_credit_in_at[d] = now;
     if (m.resync) hit("resync_taken");
@@ -637,8 +650,11 @@ function void fab_port::sample();
 
   // link receive
   for (int l = 0; l < NL; l++)
+    if (vif.in_valid[l] && !vif.in_ready[l]) fabric.stalled(end_id, l);
+  for (int l = 0; l < NL; l++)
     if (vif.in_valid[l] && vif.in_ready[l]) begin
       flight_t f;
+      in_offered[l] = 0;
       if (!fabric.head(end_id, l, f)) fail(name, $sformatf("link %0d: word taken that was not offered", l));
       else begin
         fabric.taken(end_id, l);
@@ -647,6 +663,10 @@ function void fab_port::sample();
     end
 
   // receive lanes, lane 0 first
+  if ($test$plusargs("RX_TRACE"))
+    for (int l = 0; l < LANES; l++)
+      if (vif.rx_valid[l])
+        note(name, $sformatf("lane %0d presents %08h of %0d, ready %0d", l, vif.rx_data[l], vif.rx_src[l], vif.rx_ready[l]));
   for (int l = 0; l < LANES; l++)
     if (vif.rx_valid[l] && vif.rx_ready[l]) begin
       rx_cells++;
