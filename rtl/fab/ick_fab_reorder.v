@@ -4,38 +4,38 @@
 `include "ick_fab_defs.vh"
 
 module ick_fab_reorder #(
-`include "ick_fab_params.vh"
+    `include "ick_fab_params.vh"
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire [                TIME_W-1:0]   cfg_loss_timeout,
-    input  wire [        `ICK_FAB_LANES-1:0]   arrival_valid,
-    output wire                                arrival_ready,
-    input  wire [ `ICK_FAB_LANES*NODE_W-1:0]   arrival_src,
-    input  wire [`ICK_FAB_LANES*COUNT_W-1:0]   arrival_seq,
-    input  wire [        `ICK_FAB_LANES-1:0]   arrival_eop,
-    input  wire [ `ICK_FAB_LANES*DATA_W-1:0]   arrival_data,
-    input  wire [             NUM_NODES-1:0]   rx_flow_up,
-    input  wire                                flush_valid,
-    input  wire [                NODE_W-1:0]   flush_src,
-    input  wire                                sent_valid,
-    input  wire [                NODE_W-1:0]   sent_src,
-    input  wire [               COUNT_W-1:0]   sent_count,
-    output wire [        `ICK_FAB_LANES-1:0]   m_rx_valid,
-    input  wire [        `ICK_FAB_LANES-1:0]   m_rx_ready,
-    output wire [ `ICK_FAB_LANES*NODE_W-1:0]   m_rx_src,
-    output wire [        `ICK_FAB_LANES-1:0]   m_rx_eop,
-    output wire [ `ICK_FAB_LANES*DATA_W-1:0]   m_rx_data,
-    output wire [        `ICK_FAB_LANES-1:0]   release_valid,
-    output wire [ `ICK_FAB_LANES*NODE_W-1:0]   release_src,
-    output wire                                skip_valid,
-    output wire [                NODE_W-1:0]   skip_src,
-    output wire [        `ICK_FAB_LANES-1:0]   drop_valid,
-    output wire [ `ICK_FAB_LANES*NODE_W-1:0]   drop_src,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire [                        TIME_W-1:0] cfg_loss_timeout,
+    input  wire [                `ICK_FAB_LANES-1:0] arrival_valid,
+    output wire                                      arrival_ready,
+    input  wire [         `ICK_FAB_LANES*NODE_W-1:0] arrival_src,
+    input  wire [        `ICK_FAB_LANES*COUNT_W-1:0] arrival_seq,
+    input  wire [                `ICK_FAB_LANES-1:0] arrival_eop,
+    input  wire [         `ICK_FAB_LANES*DATA_W-1:0] arrival_data,
+    input  wire [                     NUM_NODES-1:0] rx_flow_up,
+    input  wire                                      flush_valid,
+    input  wire [                        NODE_W-1:0] flush_src,
+    input  wire                                      sent_valid,
+    input  wire [                        NODE_W-1:0] sent_src,
+    input  wire [                       COUNT_W-1:0] sent_count,
+    output wire [                `ICK_FAB_LANES-1:0] m_rx_valid,
+    input  wire [                `ICK_FAB_LANES-1:0] m_rx_ready,
+    output wire [         `ICK_FAB_LANES*NODE_W-1:0] m_rx_src,
+    output wire [                `ICK_FAB_LANES-1:0] m_rx_eop,
+    output wire [         `ICK_FAB_LANES*DATA_W-1:0] m_rx_data,
+    output wire [                `ICK_FAB_LANES-1:0] release_valid,
+    output wire [         `ICK_FAB_LANES*NODE_W-1:0] release_src,
+    output wire                                      skip_valid,
+    output wire [                        NODE_W-1:0] skip_src,
+    output wire [                `ICK_FAB_LANES-1:0] drop_valid,
+    output wire [         `ICK_FAB_LANES*NODE_W-1:0] drop_src,
     output wire [`ICK_FAB_LANES*`ICK_FAB_DROP_W-1:0] drop_cause,
-    output wire                                flushed_valid,
-    output wire [                NODE_W-1:0]   flushed_src,
-    output wire [                 OCC_W-1:0]   flushed_cells
+    output wire                                      flushed_valid,
+    output wire [                        NODE_W-1:0] flushed_src,
+    output wire [                         OCC_W-1:0] flushed_cells
 );
 
   localparam L = `ICK_FAB_LANES;
@@ -102,46 +102,46 @@ module ick_fab_reorder #(
   // ===========================================================================
   // Registered inputs and state
   // ===========================================================================
-  reg                            flush_reg_valid;
-  reg  [             NODE_W-1:0] flush_reg_src;
-  reg                            sent_reg_valid;
-  reg  [             NODE_W-1:0] sent_reg_src;
-  reg  [              SEQ_W-1:0] sent_reg_count;
+  reg                        flush_reg_valid;
+  reg [          NODE_W-1:0] flush_reg_src;
+  reg                        sent_reg_valid;
+  reg [          NODE_W-1:0] sent_reg_src;
+  reg [           SEQ_W-1:0] sent_reg_count;
 
-  reg  [    NUM_NODES*SEQ_W-1:0] expected_reg;
-  reg  [   NUM_NODES*WINDOW-1:0] occ_reg;
-  reg  [    NUM_NODES*OCC_W-1:0] stored_reg;
-  reg  [    NUM_NODES*SEQ_W-1:0] known_reg;
-  reg  [          NUM_NODES-1:0] armed_reg;
-  reg  [   NUM_NODES*TIME_W-1:0] arm_time_reg;
-  reg  [    NUM_NODES*SEQ_W-1:0] mark_reg;
-  reg  [          NUM_NODES-1:0] expired_reg;
-  reg  [        NUM_NODES*4-1:0] head_reg;
-  reg  [             TIME_W-1:0] now_reg;
+  reg [ NUM_NODES*SEQ_W-1:0] expected_reg;
+  reg [NUM_NODES*WINDOW-1:0] occ_reg;
+  reg [ NUM_NODES*OCC_W-1:0] stored_reg;
+  reg [ NUM_NODES*SEQ_W-1:0] known_reg;
+  reg [       NUM_NODES-1:0] armed_reg;
+  reg [NUM_NODES*TIME_W-1:0] arm_time_reg;
+  reg [ NUM_NODES*SEQ_W-1:0] mark_reg;
+  reg [       NUM_NODES-1:0] expired_reg;
+  reg [     NUM_NODES*4-1:0] head_reg;
+  reg [          TIME_W-1:0] now_reg;
 
-  reg  [                  L-1:0] pick_reg_valid;
-  reg  [           L*NODE_W-1:0] pick_reg_src;
-  reg  [            L*SEQ_W-1:0] pick_reg_seq;
-  reg  [             NODE_W-1:0] pick_ptr_reg;
-  reg  [                  L-1:0] read_reg_valid;
-  reg  [           L*BANK_W-1:0] read_reg_bank;
-  reg  [           L*NODE_W-1:0] read_reg_src;
+  reg [               L-1:0] pick_reg_valid;
+  reg [        L*NODE_W-1:0] pick_reg_src;
+  reg [         L*SEQ_W-1:0] pick_reg_seq;
+  reg [          NODE_W-1:0] pick_ptr_reg;
+  reg [               L-1:0] read_reg_valid;
+  reg [        L*BANK_W-1:0] read_reg_bank;
+  reg [        L*NODE_W-1:0] read_reg_src;
 
-  reg                            skip_cand_reg_valid;
-  reg  [             NODE_W-1:0] skip_cand_reg_src;
-  reg  [             NODE_W-1:0] skip_ptr_reg;
+  reg                        skip_cand_reg_valid;
+  reg [          NODE_W-1:0] skip_cand_reg_src;
+  reg [          NODE_W-1:0] skip_ptr_reg;
 
-  reg                            arrival_ready_reg;
-  reg  [                  L-1:0] drop_valid_reg;
-  reg  [           L*NODE_W-1:0] drop_src_reg;
-  reg  [           L*DROP_W-1:0] drop_cause_reg;
-  reg                            skip_valid_reg;
-  reg  [             NODE_W-1:0] skip_src_reg;
-  reg                            flushed_valid_reg;
-  reg  [             NODE_W-1:0] flushed_src_reg;
-  reg  [              OCC_W-1:0] flushed_cells_reg;
-  reg  [                  L-1:0] release_valid_reg;
-  reg  [           L*NODE_W-1:0] release_src_reg;
+  reg                        arrival_ready_reg;
+  reg [               L-1:0] drop_valid_reg;
+  reg [        L*NODE_W-1:0] drop_src_reg;
+  reg [        L*DROP_W-1:0] drop_cause_reg;
+  reg                        skip_valid_reg;
+  reg [          NODE_W-1:0] skip_src_reg;
+  reg                        flushed_valid_reg;
+  reg [          NODE_W-1:0] flushed_src_reg;
+  reg [           OCC_W-1:0] flushed_cells_reg;
+  reg [               L-1:0] release_valid_reg;
+  reg [        L*NODE_W-1:0] release_src_reg;
 
   assign arrival_ready = arrival_ready_reg;
   assign drop_valid    = drop_valid_reg;
@@ -174,16 +174,16 @@ module ick_fab_reorder #(
   // ===========================================================================
   // Stage A: classification
   // ===========================================================================
-  reg [       L-1:0] take;
-  reg [       L-1:0] store;
-  reg [       L-1:0] drop;
-  reg [L*DROP_W-1:0] cause;
-  reg [ L*SEQ_W-1:0] lane_delta;
-  reg [       L-1:0] lane_held;
-  reg [   SEQ_W-1:0] lane_seq     [0:L-1];
-  reg [  NODE_W-1:0] lane_src     [0:L-1];
-  integer a_lane;
-  integer n_lane;
+  reg     [       L-1:0] take;
+  reg     [       L-1:0] store;
+  reg     [       L-1:0] drop;
+  reg     [L*DROP_W-1:0] cause;
+  reg     [ L*SEQ_W-1:0] lane_delta;
+  reg     [       L-1:0] lane_held;
+  reg     [   SEQ_W-1:0] lane_seq   [0:L-1];
+  reg     [  NODE_W-1:0] lane_src   [0:L-1];
+  integer                a_lane;
+  integer                n_lane;
 
   always @(*) begin
     for (n_lane = 0; n_lane < L; n_lane = n_lane + 1) begin
@@ -206,7 +206,7 @@ module ick_fab_reorder #(
       end
 
       store[a_lane] = 1'b0;
-      drop[a_lane]  = take[a_lane];
+      drop[a_lane] = take[a_lane];
       cause[a_lane*DROP_W+:DROP_W] = `ICK_FAB_DROP_WINDOW;
       if (!rx_flow_up[lane_src[a_lane]]) begin
         cause[a_lane*DROP_W+:DROP_W] = `ICK_FAB_DROP_FLOW_DOWN;
@@ -239,13 +239,13 @@ module ick_fab_reorder #(
   // ===========================================================================
   // Stage K: skip of the candidate
   // ===========================================================================
-  wire [NODE_W-1:0] skip_cand = skip_cand_reg_src;
-  wire [ SEQ_W-1:0] skip_expected = expected_reg[skip_cand*SEQ_W+:SEQ_W];
-  wire              skip_head_held = occ_reg[{skip_cand, skip_expected[WINDOW_W-1:0]}];
-  reg               skip_head_arrives;
-  wire              skip_go;
+  wire    [NODE_W-1:0] skip_cand = skip_cand_reg_src;
+  wire    [ SEQ_W-1:0] skip_expected = expected_reg[skip_cand*SEQ_W+:SEQ_W];
+  wire                 skip_head_held = occ_reg[{skip_cand, skip_expected[WINDOW_W-1:0]}];
+  reg                  skip_head_arrives;
+  wire                 skip_go;
 
-  integer k_lane;
+  integer              k_lane;
 
   always @(*) begin
     skip_head_arrives = 1'b0;
@@ -258,8 +258,9 @@ module ick_fab_reorder #(
 
   assign skip_go = skip_cand_reg_valid && armed_reg[skip_cand] && expired_reg[skip_cand]
                    && !(flush_reg_valid && (flush_reg_src == skip_cand))
-                   && newer(mark_reg[skip_cand*SEQ_W+:SEQ_W], skip_expected)
-                   && !skip_head_held && !skip_head_arrives;
+                   && newer(
+      mark_reg[skip_cand*SEQ_W+:SEQ_W], skip_expected
+  ) && !skip_head_held && !skip_head_arrives;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -300,26 +301,26 @@ module ick_fab_reorder #(
   // ===========================================================================
   // Stage P: release choice
   // ===========================================================================
-  reg  [  NUM_NODES-1:0] flush_hit;
-  reg  [  NUM_NODES-1:0] head_ready;
-  reg  [  NUM_NODES-1:0] next_ready;
-  reg  [  NUM_NODES-1:0] second_ok;
-  reg  [            1:0] shift;
-  reg  [            4:0] head_bits;
-  wire [OUT_COUNT_W-1:0] out_count;
-  wire                   out_room;
-  wire [       NODE_W:0] first_pick;
-  wire [       NODE_W:0] second_pick;
-  wire                   pick1 = first_pick[NODE_W];
-  wire [     NODE_W-1:0] src1 = first_pick[NODE_W-1:0];
-  wire                   pair1 = pick1 && next_ready[src1];
-  wire                   pick2 = pick1 && !pair1 && second_pick[NODE_W];
-  wire [     NODE_W-1:0] src2 = second_pick[NODE_W-1:0];
-  wire [      SEQ_W-1:0] expected1 = expected_reg[src1*SEQ_W+:SEQ_W];
-  wire [      SEQ_W-1:0] expected2 = expected_reg[src2*SEQ_W+:SEQ_W];
-  integer p_source;
-  integer f_source;
-  integer s_source;
+  reg     [  NUM_NODES-1:0] flush_hit;
+  reg     [  NUM_NODES-1:0] head_ready;
+  reg     [  NUM_NODES-1:0] next_ready;
+  reg     [  NUM_NODES-1:0] second_ok;
+  reg     [            1:0] shift;
+  reg     [            4:0] head_bits;
+  wire    [OUT_COUNT_W-1:0] out_count;
+  wire                      out_room;
+  wire    [       NODE_W:0] first_pick;
+  wire    [       NODE_W:0] second_pick;
+  wire                      pick1 = first_pick[NODE_W];
+  wire    [     NODE_W-1:0] src1 = first_pick[NODE_W-1:0];
+  wire                      pair1 = pick1 && next_ready[src1];
+  wire                      pick2 = pick1 && !pair1 && second_pick[NODE_W];
+  wire    [     NODE_W-1:0] src2 = second_pick[NODE_W-1:0];
+  wire    [      SEQ_W-1:0] expected1 = expected_reg[src1*SEQ_W+:SEQ_W];
+  wire    [      SEQ_W-1:0] expected2 = expected_reg[src2*SEQ_W+:SEQ_W];
+  integer                   p_source;
+  integer                   f_source;
+  integer                   s_source;
 
   always @(*) begin
     for (f_source = 0; f_source < NUM_NODES; f_source = f_source + 1) begin
@@ -333,8 +334,10 @@ module ick_fab_reorder #(
   always @(*) begin
     for (p_source = 0; p_source < NUM_NODES; p_source = p_source + 1) begin
       shift = 2'd0;
-      if (pick_reg_valid[0] && (pick_reg_src[0+:NODE_W] == p_source[NODE_W-1:0])) shift = shift + 2'd1;
-      if (pick_reg_valid[1] && (pick_reg_src[NODE_W+:NODE_W] == p_source[NODE_W-1:0])) shift = shift + 2'd1;
+      if (pick_reg_valid[0] && (pick_reg_src[0+:NODE_W] == p_source[NODE_W-1:0]))
+        shift = shift + 2'd1;
+      if (pick_reg_valid[1] && (pick_reg_src[NODE_W+:NODE_W] == p_source[NODE_W-1:0]))
+        shift = shift + 2'd1;
       if (skip_valid_reg && (skip_src_reg == p_source[NODE_W-1:0])) shift = shift + 2'd1;
       head_bits = {1'b0, head_reg[p_source*4+:4]};
       head_ready[p_source] = head_bits[{1'b0, shift}] && out_room && !flush_hit[p_source]
@@ -382,15 +385,15 @@ module ick_fab_reorder #(
   // ===========================================================================
   // Window state update
   // ===========================================================================
-  reg [NUM_NODES*SEQ_W-1:0] expected_next;
-  reg [NUM_NODES*OCC_W-1:0] stored_next;
-  reg [         WINDOW-1:0] occ_next      [0:NUM_NODES-1];
-  reg [                1:0] released;
-  reg [                1:0] stores_here;
-  reg [         WINDOW-1:0] clear_bits;
-  reg [         WINDOW-1:0] set_bits;
-  integer u_source;
-  integer w_source;
+  reg     [NUM_NODES*SEQ_W-1:0] expected_next;
+  reg     [NUM_NODES*OCC_W-1:0] stored_next;
+  reg     [         WINDOW-1:0] occ_next      [0:NUM_NODES-1];
+  reg     [                1:0] released;
+  reg     [                1:0] stores_here;
+  reg     [         WINDOW-1:0] clear_bits;
+  reg     [         WINDOW-1:0] set_bits;
+  integer                       u_source;
+  integer                       w_source;
 
   always @(*) begin
     expected_next = expected_reg;
@@ -402,7 +405,7 @@ module ick_fab_reorder #(
   // The flush and the releases clear, the stores set
   always @(*) begin
     for (u_source = 0; u_source < NUM_NODES; u_source = u_source + 1) begin
-      released = 2'd0;
+      released   = 2'd0;
       clear_bits = {WINDOW{flush_hit[u_source]}};
       if (pick1 && (src1 == u_source[NODE_W-1:0])) begin
         released = pair1 ? 2'd2 : 2'd1;
@@ -451,14 +454,14 @@ module ick_fab_reorder #(
   // ===========================================================================
   // The candidates are compared once centrally. Each source then takes the
   // newest candidate of its own that is newer than its base.
-  reg [   SEQ_W-1:0] cand_value [0:2];
-  reg [         2:0] cand_valid;
-  reg [  NODE_W-1:0] cand_src   [0:2];
-  reg [         2:0] cand_newer_base;
-  reg [   SEQ_W-1:0] cand_base;
-  reg [         2:0] cand_win;
-  integer cand;
-  integer rival;
+  reg     [ SEQ_W-1:0] cand_value      [0:2];
+  reg     [       2:0] cand_valid;
+  reg     [NODE_W-1:0] cand_src        [0:2];
+  reg     [       2:0] cand_newer_base;
+  reg     [ SEQ_W-1:0] cand_base;
+  reg     [       2:0] cand_win;
+  integer              cand;
+  integer              rival;
 
   always @(*) begin
     for (cand = 0; cand < L; cand = cand + 1) begin
@@ -478,8 +481,9 @@ module ick_fab_reorder #(
       cand_win[cand] = cand_newer_base[cand];
       for (rival = 0; rival < 3; rival = rival + 1) begin
         if ((rival != cand) && cand_newer_base[rival] && (cand_src[rival] == cand_src[cand])
-            && (newer(cand_value[rival], cand_value[cand])
-                || ((rival < cand) && (cand_value[rival] == cand_value[cand])))) begin
+            && (newer(
+                cand_value[rival], cand_value[cand]
+            ) || ((rival < cand) && (cand_value[rival] == cand_value[cand])))) begin
           cand_win[cand] = 1'b0;
         end
       end
@@ -489,26 +493,26 @@ module ick_fab_reorder #(
   // ===========================================================================
   // Stage T: loss timer
   // ===========================================================================
-  reg  [NUM_NODES-1:0] want_skip;
-  reg  [NUM_NODES-1:0] mark_ahead;
-  reg  [NUM_NODES-1:0] known_ahead;
-  reg  [NUM_NODES-1:0] timed_out;
-  reg  [NUM_NODES*SEQ_W-1:0] known_next;
-  wire [     NODE_W:0] skip_pick = first_from(want_skip, skip_ptr_reg);
-  reg  [   TIME_W-1:0] waited;
-  integer t_source;
-  integer n_source;
-  integer m_source;
-  integer k_cand;
+  reg     [      NUM_NODES-1:0] want_skip;
+  reg     [      NUM_NODES-1:0] mark_ahead;
+  reg     [      NUM_NODES-1:0] known_ahead;
+  reg     [      NUM_NODES-1:0] timed_out;
+  reg     [NUM_NODES*SEQ_W-1:0] known_next;
+  wire    [           NODE_W:0] skip_pick = first_from(want_skip, skip_ptr_reg);
+  reg     [         TIME_W-1:0] waited;
+  integer                       t_source;
+  integer                       n_source;
+  integer                       m_source;
+  integer                       k_cand;
 
   always @(*) begin
     for (t_source = 0; t_source < NUM_NODES; t_source = t_source + 1) begin
-      mark_ahead[t_source]  = newer(mark_reg[t_source*SEQ_W+:SEQ_W],
-                                    expected_reg[t_source*SEQ_W+:SEQ_W]);
-      known_ahead[t_source] = newer(known_reg[t_source*SEQ_W+:SEQ_W],
-                                    expected_reg[t_source*SEQ_W+:SEQ_W]);
+      mark_ahead[t_source] =
+          newer(mark_reg[t_source*SEQ_W+:SEQ_W], expected_reg[t_source*SEQ_W+:SEQ_W]);
+      known_ahead[t_source] =
+          newer(known_reg[t_source*SEQ_W+:SEQ_W], expected_reg[t_source*SEQ_W+:SEQ_W]);
       waited = now_reg - arm_time_reg[t_source*TIME_W+:TIME_W];
-      timed_out[t_source]   = (waited >= cfg_loss_timeout);
+      timed_out[t_source] = (waited >= cfg_loss_timeout);
       want_skip[t_source]   = armed_reg[t_source] && expired_reg[t_source] && mark_ahead[t_source]
                               && !head_now[t_source*4] && !flush_hit[t_source];
     end
@@ -547,10 +551,10 @@ module ick_fab_reorder #(
           armed_reg[m_source]   <= 1'b0;
           expired_reg[m_source] <= 1'b0;
         end else if (!armed_reg[m_source] || !mark_ahead[m_source]) begin
-          armed_reg[m_source]                     <= known_ahead[m_source];
-          arm_time_reg[m_source*TIME_W+:TIME_W]   <= now_reg;
-          mark_reg[m_source*SEQ_W+:SEQ_W]         <= known_reg[m_source*SEQ_W+:SEQ_W];
-          expired_reg[m_source]                   <= 1'b0;
+          armed_reg[m_source]                   <= known_ahead[m_source];
+          arm_time_reg[m_source*TIME_W+:TIME_W] <= now_reg;
+          mark_reg[m_source*SEQ_W+:SEQ_W]       <= known_reg[m_source*SEQ_W+:SEQ_W];
+          expired_reg[m_source]                 <= 1'b0;
         end else if (timed_out[m_source]) begin
           expired_reg[m_source] <= 1'b1;
         end
@@ -581,16 +585,16 @@ module ick_fab_reorder #(
   // ===========================================================================
   // Slot RAM banks and stash
   // ===========================================================================
-  wire [BANKS*STASH_COUNT_W-1:0] stash_count_next;
-  wire [        BANKS-1:0] bank_fwd_hit;
-  wire [BANKS*ENTRY_W-1:0] bank_fwd_entry;
-  wire [BANKS*ENTRY_W-1:0] bank_rd_entry;
-  reg  [        BANKS-1:0] bank_rd_en;
-  reg  [  BANKS*ROW_W-1:0] bank_rd_row;
-  reg                      ready_next;
+  wire    [BANKS*STASH_COUNT_W-1:0] stash_count_next;
+  wire    [              BANKS-1:0] bank_fwd_hit;
+  wire    [      BANKS*ENTRY_W-1:0] bank_fwd_entry;
+  wire    [      BANKS*ENTRY_W-1:0] bank_rd_entry;
+  reg     [              BANKS-1:0] bank_rd_en;
+  reg     [        BANKS*ROW_W-1:0] bank_rd_row;
+  reg                               ready_next;
 
-  integer r_lane;
-  integer q_lane;
+  integer                           r_lane;
+  integer                           q_lane;
 
   always @(*) begin
     bank_rd_en  = {BANKS{1'b0}};
@@ -618,17 +622,22 @@ module ick_fab_reorder #(
           .STASH_DEPTH(STASH_DEPTH),
           .COUNT_W    (STASH_COUNT_W)
       ) u_bank (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .push      (push),
-          .push_row  ({row_of(lane_src[1], lane_seq[1][WINDOW_W-1:0]), row_of(lane_src[0], lane_seq[0][WINDOW_W-1:0])}),
-          .push_entry({arrival_data[DATA_W+:DATA_W], arrival_eop[1], arrival_data[0+:DATA_W], arrival_eop[0]}),
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(push),
+          .push_row({
+            row_of(lane_src[1], lane_seq[1][WINDOW_W-1:0]),
+            row_of(lane_src[0], lane_seq[0][WINDOW_W-1:0])
+          }),
+          .push_entry({
+            arrival_data[DATA_W+:DATA_W], arrival_eop[1], arrival_data[0+:DATA_W], arrival_eop[0]
+          }),
           .count_next(stash_count_next[bank*STASH_COUNT_W+:STASH_COUNT_W]),
-          .rd_en     (bank_rd_en[bank]),
-          .rd_row    (bank_rd_row[bank*ROW_W+:ROW_W]),
-          .fwd_hit   (bank_fwd_hit[bank]),
-          .fwd_entry (bank_fwd_entry[bank*ENTRY_W+:ENTRY_W]),
-          .rd_entry  (bank_rd_entry[bank*ENTRY_W+:ENTRY_W])
+          .rd_en(bank_rd_en[bank]),
+          .rd_row(bank_rd_row[bank*ROW_W+:ROW_W]),
+          .fwd_hit(bank_fwd_hit[bank]),
+          .fwd_entry(bank_fwd_entry[bank*ENTRY_W+:ENTRY_W]),
+          .rd_entry(bank_rd_entry[bank*ENTRY_W+:ENTRY_W])
       );
     end
   endgenerate
@@ -656,12 +665,12 @@ module ick_fab_reorder #(
   // ===========================================================================
   // Stages R and D: read, then data into the output queue
   // ===========================================================================
-  reg [     L-1:0] out_push_valid;
+  reg [       L-1:0] out_push_valid;
   reg [L*NODE_W-1:0] out_push_src;
-  reg [     L-1:0] out_push_eop;
+  reg [       L-1:0] out_push_eop;
   reg [L*DATA_W-1:0] out_push_data;
-  reg [ENTRY_W-1:0] lane_entry;
-  reg [ BANK_W-1:0] lane_bank;
+  reg [ ENTRY_W-1:0] lane_entry;
+  reg [  BANK_W-1:0] lane_bank;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -682,12 +691,12 @@ module ick_fab_reorder #(
 
   always @(*) begin
     for (d_lane = 0; d_lane < L; d_lane = d_lane + 1) begin
-      lane_bank  = read_reg_bank[d_lane*BANK_W+:BANK_W];
+      lane_bank = read_reg_bank[d_lane*BANK_W+:BANK_W];
       lane_entry = bank_fwd_hit[lane_bank] ? bank_fwd_entry[lane_bank*ENTRY_W+:ENTRY_W]
                                            : bank_rd_entry[lane_bank*ENTRY_W+:ENTRY_W];
-      out_push_valid[d_lane]               = read_reg_valid[d_lane];
-      out_push_src[d_lane*NODE_W+:NODE_W]  = read_reg_src[d_lane*NODE_W+:NODE_W];
-      out_push_eop[d_lane]                 = lane_entry[0];
+      out_push_valid[d_lane] = read_reg_valid[d_lane];
+      out_push_src[d_lane*NODE_W+:NODE_W] = read_reg_src[d_lane*NODE_W+:NODE_W];
+      out_push_eop[d_lane] = lane_entry[0];
       out_push_data[d_lane*DATA_W+:DATA_W] = lane_entry[1+:DATA_W];
     end
   end

@@ -7,17 +7,17 @@ module ick_fab_reorder_bank #(
     parameter STASH_DEPTH = 4,
     parameter COUNT_W     = 3
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire [        1:0] push,
-    input  wire [2*ROW_W-1:0] push_row,
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire [          1:0] push,
+    input  wire [  2*ROW_W-1:0] push_row,
     input  wire [2*ENTRY_W-1:0] push_entry,
-    output wire [COUNT_W-1:0] count_next,
-    input  wire               rd_en,
-    input  wire [  ROW_W-1:0] rd_row,
-    output reg                fwd_hit,
-    output reg  [ENTRY_W-1:0] fwd_entry,
-    output wire [ENTRY_W-1:0] rd_entry
+    output wire [  COUNT_W-1:0] count_next,
+    input  wire                 rd_en,
+    input  wire [    ROW_W-1:0] rd_row,
+    output reg                  fwd_hit,
+    output reg  [  ENTRY_W-1:0] fwd_entry,
+    output wire [  ENTRY_W-1:0] rd_entry
 );
 
   localparam DEPTH = 1 << ROW_W;
@@ -25,14 +25,14 @@ module ick_fab_reorder_bank #(
   // ---------------------------------------------------------------------------
   // Stash, oldest entry first
   // ---------------------------------------------------------------------------
-  reg  [      STASH_DEPTH-1:0] valid_reg;
-  reg  [STASH_DEPTH*ROW_W-1:0] row_reg;
+  reg  [        STASH_DEPTH-1:0] valid_reg;
+  reg  [  STASH_DEPTH*ROW_W-1:0] row_reg;
   reg  [STASH_DEPTH*ENTRY_W-1:0] entry_reg;
-  reg  [          COUNT_W-1:0] count_reg;
+  reg  [            COUNT_W-1:0] count_reg;
 
-  wire                         pop = valid_reg[0];
-  wire [          COUNT_W-1:0] kept = count_reg - {{(COUNT_W - 1) {1'b0}}, pop};
-  wire [          COUNT_W-1:0] second = kept + {{(COUNT_W - 1) {1'b0}}, push[0]};
+  wire                           pop = valid_reg[0];
+  wire [            COUNT_W-1:0] kept = count_reg - {{(COUNT_W - 1) {1'b0}}, pop};
+  wire [            COUNT_W-1:0] second = kept + {{(COUNT_W - 1) {1'b0}}, push[0]};
 
   assign count_next = kept + {{(COUNT_W - 1) {1'b0}}, push[0]} + {{(COUNT_W - 1) {1'b0}}, push[1]};
 

@@ -7,19 +7,19 @@ module ick_fab_reorder_out #(
     parameter OUT_DEPTH = 4,
     parameter COUNT_W   = 3
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire [           1:0] push_valid,
-    input  wire [  2*NODE_W-1:0] push_src,
-    input  wire [           1:0] push_eop,
-    input  wire [  2*DATA_W-1:0] push_data,
-    output wire [   COUNT_W-1:0] count,
-    output wire [           1:0] m_rx_valid,
-    input  wire [           1:0] m_rx_ready,
-    output wire [  2*NODE_W-1:0] m_rx_src,
-    output wire [           1:0] m_rx_eop,
-    output wire [  2*DATA_W-1:0] m_rx_data,
-    output wire [           1:0] taken
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire [         1:0] push_valid,
+    input  wire [2*NODE_W-1:0] push_src,
+    input  wire [         1:0] push_eop,
+    input  wire [2*DATA_W-1:0] push_data,
+    output wire [ COUNT_W-1:0] count,
+    output wire [         1:0] m_rx_valid,
+    input  wire [         1:0] m_rx_ready,
+    output wire [2*NODE_W-1:0] m_rx_src,
+    output wire [         1:0] m_rx_eop,
+    output wire [2*DATA_W-1:0] m_rx_data,
+    output wire [         1:0] taken
 );
 
   localparam PTR_W = (OUT_DEPTH > 1) ? $clog2(OUT_DEPTH) : 1;
@@ -30,19 +30,19 @@ module ick_fab_reorder_out #(
   // ---------------------------------------------------------------------------
   // Pair storage
   // ---------------------------------------------------------------------------
-  reg  [     OUT_DEPTH-1:0] second_reg;
+  reg  [       OUT_DEPTH-1:0] second_reg;
   reg  [OUT_DEPTH*PAIR_W-1:0] pair_reg;
-  reg  [         PTR_W-1:0] wr_ptr_reg;
-  reg  [         PTR_W-1:0] rd_ptr_reg;
-  reg  [       COUNT_W-1:0] count_reg;
-  reg  [               1:0] taken_reg;
+  reg  [           PTR_W-1:0] wr_ptr_reg;
+  reg  [           PTR_W-1:0] rd_ptr_reg;
+  reg  [         COUNT_W-1:0] count_reg;
+  reg  [                 1:0] taken_reg;
 
-  wire [        PAIR_W-1:0] head = pair_reg[rd_ptr_reg*PAIR_W+:PAIR_W];
-  wire                      head_second = second_reg[rd_ptr_reg];
-  wire                      not_empty = (count_reg != {COUNT_W{1'b0}});
-  wire                      push = push_valid[0];
-  wire [               1:0] handshake;
-  wire                      pop;
+  wire [          PAIR_W-1:0] head = pair_reg[rd_ptr_reg*PAIR_W+:PAIR_W];
+  wire                        head_second = second_reg[rd_ptr_reg];
+  wire                        not_empty = (count_reg != {COUNT_W{1'b0}});
+  wire                        push = push_valid[0];
+  wire [                 1:0] handshake;
+  wire                        pop;
 
   assign count = count_reg;
 
@@ -51,11 +51,11 @@ module ick_fab_reorder_out #(
   // ---------------------------------------------------------------------------
   assign m_rx_valid[0] = not_empty && !taken_reg[0];
   assign m_rx_valid[1] = not_empty && head_second && !taken_reg[1];
-  assign m_rx_src      = {head[CELL_W+:NODE_W], head[0+:NODE_W]};
-  assign m_rx_eop      = {head[CELL_W+NODE_W], head[NODE_W]};
-  assign m_rx_data     = {head[CELL_W+NODE_W+1+:DATA_W], head[NODE_W+1+:DATA_W]};
-  assign handshake     = m_rx_valid & m_rx_ready;
-  assign taken         = handshake;
+  assign m_rx_src = {head[CELL_W+:NODE_W], head[0+:NODE_W]};
+  assign m_rx_eop = {head[CELL_W+NODE_W], head[NODE_W]};
+  assign m_rx_data = {head[CELL_W+NODE_W+1+:DATA_W], head[NODE_W+1+:DATA_W]};
+  assign handshake = m_rx_valid & m_rx_ready;
+  assign taken = handshake;
 
   assign pop = not_empty && (taken_reg[0] || m_rx_ready[0])
                && (!head_second || taken_reg[1] || m_rx_ready[1]);
