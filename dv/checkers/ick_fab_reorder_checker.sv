@@ -11,7 +11,6 @@ module ick_fab_reorder_checker #(
 ) (
     input logic                               clk,
     input logic                               rst_n,
-    input logic [       `ICK_FAB_LANES-1:0]   arrival_valid,
     input logic                               arrival_ready,
     input logic [       `ICK_FAB_LANES-1:0]   m_rx_valid,
     input logic [       `ICK_FAB_LANES-1:0]   m_rx_ready,
@@ -142,7 +141,7 @@ module ick_fab_reorder_bank_checker #(
     input logic [        1:0] push
 );
 
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= STASH_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count_reg) <= STASH_DEPTH)
   else $error("stash overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -159,7 +158,6 @@ bind ick_fab_reorder ick_fab_reorder_checker #(
 ) u_reorder_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .arrival_valid (arrival_valid),
     .arrival_ready (arrival_ready),
     .m_rx_valid    (m_rx_valid),
     .m_rx_ready    (m_rx_ready),
