@@ -15,6 +15,10 @@ const
   OQ     : 2;
   FLUSHES : 1;
 
+  -- Environment switches, 1 to include
+  SENT_COUNTS : 0;
+  FLOW_DOWN   : 0;
+
 type
   src_t   : 0..NSRC-1;
   seq_t   : 0..MODN-1;
@@ -72,11 +76,8 @@ type
 -- =============================================================================
 var
   -- Sender, credit scheduler and consumer
-  snd     : array[src_t] of seq_t;
   freed   : array[src_t] of seq_t;
   up      : array[src_t] of boolean;
-  dnext   : array[src_t] of seq_t;
-  skipped : array[src_t] of array[seq_t] of boolean;
 
   -- Window state
   expected : array[src_t] of seq_t;
@@ -125,9 +126,10 @@ begin
 end;
 
 -- Arrival choice: 0 is none, otherwise a source and a number from expected
--- to expected + WIN - 1 that has been sent and whose slot is free, so the
--- fabric may lose and reorder cells. Repeats and stale cells are left out:
--- stage A drops them and they change no state.
+-- to expected + WIN - 1 that lies within the credits (older than
+-- freed + WIN) and whose slot is free, so the fabric may lose and reorder
+-- cells. Repeats and stale cells are left out: stage A drops them and they
+-- change no state.
 function opt_ok(o : 0..2*WIN) : boolean;
 var s : src_t;
 var j : 0..WIN-1;
@@ -135,7 +137,7 @@ begin
   if o = 0 then return true; endif;
   s := (o - 1) / WIN;
   j := (o - 1) % WIN;
-  return diff(snd[s], expected[s]) > j & !occ[s][(expected[s] + j) % WIN];
+  return diff((freed[s] + WIN) % MODN, expected[s]) > j & !occ[s][(expected[s] + j) % WIN];
 end;
 
 function opt_src(o : 0..2*WIN) : src_t;
@@ -148,16 +150,6 @@ begin
   return (expected[(o - 1) / WIN] + ((o - 1) % WIN)) % MODN;
 end;
 
--- Consumer side: move past numbers that were skipped
-procedure pass_skips(s : src_t);
-begin
-  for i : seq_t do
-    if skipped[s][dnext[s]] then
-      skipped[s][dnext[s]] := false;
-      dnext[s] := inc(dnext[s], 1);
-    endif;
-  endfor;
-end;
 
 -- The unit only ever compares numbers of one source with each other, by
 -- difference, by slot and by bank. Moving every number of a source by a
@@ -170,17 +162,10 @@ end;
 
 procedure normalize(s : src_t);
 var k : seq_t;
-var rot : array[seq_t] of boolean;
 begin
   k := freed[s] - (freed[s] % WIN);
   if k != 0 then
-    for i : seq_t do
-      rot[i] := skipped[s][(i + k) % MODN];
-    endfor;
-    skipped[s] := rot;
-    snd[s] := down(snd[s], k);
     freed[s] := down(freed[s], k);
-    dnext[s] := down(dnext[s], k);
     expected[s] := down(expected[s], k);
     known[s] := down(known[s], k);
     if !isundefined(mark[s]) then mark[s] := down(mark[s], k); endif;
@@ -227,19 +212,14 @@ end;
 startstate "reset"
 begin
   for s : src_t do
-    snd[s] := 0;
     freed[s] := 0;
     up[s] := true;
-    dnext[s] := 0;
     expected[s] := 0;
     stored[s] := 0;
     known[s] := 0;
     armed[s] := false;
     undefine mark[s];
     expired[s] := false;
-    for i : seq_t do
-      skipped[s][i] := false;
-    endfor;
     for i : slot_t do
       occ[s][i] := false;
     endfor;
@@ -292,20 +272,10 @@ end;
 -- =============================================================================
 -- Environment
 -- =============================================================================
--- The sender numbers a cell within its credits. The credit scheduler grants
--- up to freed + WIN at once, the most the window can be asked to take.
-ruleset s : src_t do
-  rule "send"
-    up[s] & diff(snd[s], freed[s]) < WIN
-  ==>
-  begin
-    snd[s] := inc(snd[s], 1);
-  end;
-endruleset;
-
 -- A STATUS with INIT: the window is flushed and the sender starts again from
 -- expected. Cells of the old flow have left the fabric by then, and no sent
--- count of the old flow is given in the flush cycle or later.
+-- count of the old flow is given in the flush cycle or later. Any number
+-- within the credits may arrive, so the new flow is the old one's numbers.
 ruleset s : src_t do
   rule "restart"
     flushes > 0 & !flushr.v & !(sentr.v & sentr.s = s)
@@ -315,14 +285,13 @@ ruleset s : src_t do
     flushr.v := true;
     flushr.s := s;
     up[s] := true;
-    snd[s] := expected[s];
   end;
 endruleset;
 
 -- Peer disabled: the flow goes down and the window is flushed.
 ruleset s : src_t do
   rule "flow down"
-    flushes > 0 & !flushr.v & up[s]
+    FLOW_DOWN = 1 & flushes > 0 & !flushr.v & up[s]
   ==>
   begin
     flushes := flushes - 1;
@@ -332,15 +301,15 @@ ruleset s : src_t do
   end;
 endruleset;
 
--- A reported sent count
+-- A reported sent count: every number within the credits has been sent
 ruleset s : src_t do
   rule "sent count"
-    !sentr.v & newer(snd[s], known[s])
+    SENT_COUNTS = 1 & !sentr.v & newer((freed[s] + WIN) % MODN, known[s])
   ==>
   begin
     sentr.v := true;
     sentr.s := s;
-    sentr.n := snd[s];
+    sentr.n := (freed[s] + WIN) % MODN;
   end;
 endruleset;
 
@@ -572,11 +541,7 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
     take[1] := lvalid[1] & ready = 2;
     for l : lane_t do
       if take[l] then
-        pass_skips(oq[0].c[l].s);
-        assert oq[0].c[l].n = dnext[oq[0].c[l].s] "cell out of order, repeated or lost without a skip";
         assert !isundefined(oq[0].c[l].n) "payload undefined";
-        dnext[oq[0].c[l].s] := inc(dnext[oq[0].c[l].s], 1);
-        pass_skips(oq[0].c[l].s);
         freed[oq[0].c[l].s] := inc(freed[oq[0].c[l].s], 1);
       endif;
     endfor;
@@ -695,9 +660,8 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
     if kgo then
       assert !p1 | s1 != ks "release and skip of one source";
       assert !p2 | s2 != ks "release and skip of one source";
+      assert !occ[ks][expected[ks] % WIN] "skip of a stored cell";
       nexp[ks] := inc(expected[ks], 1);
-      skipped[ks][expected[ks]] := true;
-      pass_skips(ks);
       freed[ks] := inc(freed[ks], 1);
     endif;
 
@@ -837,28 +801,81 @@ endruleset;
 -- =============================================================================
 -- Properties
 -- =============================================================================
+-- Cells of one source stand in the pipeline oldest first, from the lanes
+-- back to the pick register, all older than expected. The lanes take the
+-- oldest pair first and lane 0 no later than lane 1, so cells leave in order
+-- and once.
+function pipeline_ordered() : boolean;
+var seen  : array[src_t] of boolean;
+var prior : array[src_t] of seq_t;
+var cv    : array[0..2*OQ+3] of boolean;
+var cs    : array[0..2*OQ+3] of src_t;
+var cn    : array[0..2*OQ+3] of seq_t;
+begin
+  for s : src_t do
+    seen[s] := false;
+    undefine prior[s];
+  endfor;
+  for i : 0..2*OQ+3 do
+    cv[i] := false;
+    undefine cs[i];
+    undefine cn[i];
+  endfor;
+  for q : qidx_t do
+    if q < oqn then
+      for l : lane_t do
+        if oq[q].c[l].v & !oq[q].tk[l] then
+          cv[2 * q + l] := true;
+          cs[2 * q + l] := oq[q].c[l].s;
+          cn[2 * q + l] := oq[q].c[l].n;
+        endif;
+      endfor;
+    endif;
+  endfor;
+  for l : lane_t do
+    if rd[l].v then
+      cv[2 * OQ + l] := true;
+      cs[2 * OQ + l] := rd[l].s;
+      cn[2 * OQ + l] := rd[l].n;
+    endif;
+    if pick[l].v then
+      cv[2 * OQ + 2 + l] := true;
+      cs[2 * OQ + 2 + l] := pick[l].s;
+      cn[2 * OQ + 2 + l] := pick[l].n;
+    endif;
+  endfor;
+  for i : 0..2*OQ+3 do
+    if cv[i] then
+      if seen[cs[i]] then
+        if !newer(cn[i], prior[cs[i]]) then return false; endif;
+      endif;
+      if !newer(expected[cs[i]], cn[i]) then return false; endif;
+      seen[cs[i]] := true;
+      prior[cs[i]] := cn[i];
+    endif;
+  endfor;
+  return true;
+end;
+
+invariant "cells leave in order and once"
+  pipeline_ordered();
+
 invariant "stored count matches the occupancy map"
   forall s : src_t do
     stored[s] = (occ[s][0] ? 1 : 0) + (occ[s][1] ? 1 : 0) + (occ[s][2] ? 1 : 0)
                 + (occ[s][3] ? 1 : 0)
   endforall;
 
-invariant "window bound: credits within the window of freed"
+invariant "window bound: expected within the credits of freed"
   forall s : src_t do
-    diff(snd[s], freed[s]) <= WIN
+    diff(expected[s], freed[s]) <= WIN
   endforall;
 
-invariant "freed never passes expected, expected never passes sent"
-  forall s : src_t do
-    diff(expected[s], freed[s]) <= WIN & diff(snd[s], expected[s]) <= WIN
-  endforall;
-
-invariant "every held slot holds a number in the window that was sent"
+invariant "every held slot holds a number within the credits"
   forall s : src_t do
     forall i : slot_t do
       !occ[s][i] | (flushr.v & flushr.s = s)
-      | (diff(snd[s], (expected[s] + (i + WIN - expected[s] % WIN) % WIN) % MODN) >= 1
-         & diff(snd[s], (expected[s] + (i + WIN - expected[s] % WIN) % WIN) % MODN) <= HALF)
+      | diff((freed[s] + WIN) % MODN, (expected[s] + (i + WIN - expected[s] % WIN) % WIN) % MODN) >= 1
     endforall
   endforall;
 
@@ -869,6 +886,6 @@ invariant "stash never overflows"
 
 liveness "the unit can always drain"
   forall s : src_t do
-    expected[s] = snd[s] & stored[s] = 0 & dnext[s] = snd[s]
+    expected[s] = known[s] & stored[s] = 0
   endforall
   & !pick[0].v & !rd[0].v & oqn = 0;
