@@ -114,7 +114,9 @@ down by the cells that P released and the skip that K made for ``S`` in the
 cycle before (at most two places), and they are zero when F flushed ``S`` in
 the cycle before. Bits that the cycle before set are not seen until the next
 cycle. The corrected bits can therefore miss a stored cell for one cycle but
-never show a cell that is not stored.
+never show a cell that is not stored. A release or skip in cycle ``p - 1`` thus
+lets the next cells of its source, when they were stored by cycle ``p - 2``,
+be chosen in cycle ``p``.
 
 Stage P then chooses up to two cells, in round-robin order from a pointer
 that moves past the last source chosen:
@@ -337,12 +339,26 @@ The findings and decisions of the model are listed below.
    ====  ==========================================================  ==========================================
 
 The runs are listed below. They were made on a shared machine with a load of
-about 50 on 8 cores.
+about 50 on 8 cores, where none of them finished within five minutes. No run
+has yet covered the whole state space, so the model is not a pass, and the
+unit testbench and the proof of the unit carry the checks meanwhile. With
+one pair in the output queue a pick waits until the pair before it has
+left, so that run leaves out the correction of the head bits by the picks
+of the cycle before.
 
 .. table:: Model runs
 
    ===========================  ============  ============  ==============================
    Configuration                States        Time          Result
    ===========================  ============  ============  ==============================
-   RUNS_PLACEHOLDER
+   As in this file              4.05 million  1,500 s       No error. Stopped at the time
+                                                            limit with 0.4 million states
+                                                            queued: undecided
+   As in this file, output      3.42 million  900 s         No error. Stopped at the time
+   queue of one pair                                        limit with 0.15 million states
+                                                            queued: undecided
+   An earlier form with a       4.9 million   700 s         No error. Stopped with 0.37
+   sender rule, repeats, stale                              million states queued:
+   arrivals, sent counts and                                undecided
+   flow down
    ===========================  ============  ============  ==============================
