@@ -313,7 +313,8 @@ stored cell and no release a free one, that the stored count matches the
 map, that every held slot is within the credits, that no arrival within the
 credits is OUT_OF_WINDOW, that no stash overflows, and that no bank is read
 twice in a cycle. A liveness property states that from every state the unit
-can drain.
+can drain. ``formal/fab/run_pipeline_model`` generates the
+verifier, compiles it and fails unless Rumur reports no error.
 
 Numbers of each source are moved back by a multiple of the window whenever
 ``freed`` passes one, which changes no outcome and keeps the state space
@@ -333,9 +334,9 @@ The findings and decisions of the model are listed below.
          flush cycle moves ``known`` past ``expected`` of the new    the flush, and the credit scheduler gives
          flow, and the timer later skips a number that the new       no sent count of the old flow in the flush
          flow never sent.                                            cycle or later (section 5).
-   M2    Skips free credits at once while the cells chosen before    Numbers are kept modulo 16 rather than 8,
-         them are still in the output queue, so numbers in flight    twice the window plus the cells in the
-         span up to twice the window.                                pipeline, so that ``newer`` stays exact.
+   M2    Skips free credits at once while the cells chosen before    The model keeps numbers modulo 16 rather
+         them are still in the output queue, so numbers in flight    than 8, so that ``newer`` stays exact over
+         span up to twice the window.                                twice the window. The unit is unchanged.
    ====  ==========================================================  ==========================================
 
 The runs are listed below. They were made on a shared machine with a load of
