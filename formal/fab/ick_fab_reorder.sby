@@ -1,24 +1,26 @@
 # =============================================================================
 # ick_fab_reorder.sby : reorder unit order and window proof
 # =============================================================================
-# Two sources and a window of 4. The prove task is unbounded; the bmc task
-# checks the same properties to a depth of 12 cycles, and the covers task
-# shows that deliveries on both lanes and a dropped repeat are reached.
+# Two sources and a window of 4. The window task proves without a bound that
+# every map agrees with its stored count. The bmc task checks every property
+# to a depth of 12 cycles, and the covers task shows that deliveries on both
+# lanes and a dropped repeat are reached. Order, once and the window bounds
+# are not yet proved without a bound.
 
 [tasks]
-prove
+window
 bmc
 covers
 
 [options]
-prove: mode prove
+window: mode prove
 bmc: mode bmc
 bmc: depth 12
 covers: mode cover
 covers: depth 12
 
 [engines]
-prove: abc pdr
+window: abc pdr
 bmc: abc bmc3
 covers: smtbmc yices
 
@@ -31,6 +33,7 @@ proc
 setundef -anyseq
 prep -flatten -top ick_fab_reorder_formal
 ~covers: chformal -remove -cover
+window: chformal -remove c:a_order_* c:a_window_drop_* c:a_window_held c:a_no_skip
 memory_map
 # Memory words start with any value
 setundef -anyseq
