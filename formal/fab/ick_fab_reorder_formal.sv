@@ -95,6 +95,8 @@ module ick_fab_reorder_formal (
       .m_rx_src        (m_rx_src),
       .m_rx_eop        (m_rx_eop),
       .m_rx_data       (m_rx_data),
+      .free_valid      (),
+      .free_src        (),
       .release_valid   (release_valid),
       .release_src     (release_src),
       .skip_valid      (skip_valid),
@@ -104,7 +106,8 @@ module ick_fab_reorder_formal (
       .drop_cause      (drop_cause),
       .flushed_valid   (flushed_valid),
       .flushed_src     (flushed_src),
-      .flushed_cells   (flushed_cells)
+      .flushed_cells   (flushed_cells),
+      .flushed_expected()
   );
 
   // ---------------------------------------------------------------------------

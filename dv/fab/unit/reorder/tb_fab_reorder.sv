@@ -46,6 +46,9 @@ module tb_fab_reorder #(
   wire  [  L*NODE_W-1:0] m_rx_src;
   wire  [         L-1:0] m_rx_eop;
   wire  [  L*DATA_W-1:0] m_rx_data;
+  wire  [         L-1:0] free_valid;
+  wire  [  L*NODE_W-1:0] free_src;
+  wire  [     SEQ_W-1:0] flushed_expected;
   wire  [         L-1:0] release_valid;
   wire  [  L*NODE_W-1:0] release_src;
   wire                   skip_valid;
@@ -85,6 +88,8 @@ module tb_fab_reorder #(
       .m_rx_src        (m_rx_src),
       .m_rx_eop        (m_rx_eop),
       .m_rx_data       (m_rx_data),
+      .free_valid      (free_valid),
+      .free_src        (free_src),
       .release_valid   (release_valid),
       .release_src     (release_src),
       .skip_valid      (skip_valid),
@@ -94,7 +99,8 @@ module tb_fab_reorder #(
       .drop_cause      (drop_cause),
       .flushed_valid   (flushed_valid),
       .flushed_src     (flushed_src),
-      .flushed_cells   (flushed_cells)
+      .flushed_cells   (flushed_cells),
+      .flushed_expected(flushed_expected)
   );
 
   // ===========================================================================
@@ -147,6 +153,8 @@ module tb_fab_reorder #(
   int               delivered    [NUM_NODES];
   int               skips        [NUM_NODES];
   int               flushed      [NUM_NODES];
+  int               frees        [NUM_NODES];
+  int               flush_head   [NUM_NODES];
   bit               retired      [NUM_NODES];
   int               epoch        [NUM_NODES];
   int               cycle = 0;
@@ -387,6 +395,17 @@ module tb_fab_reorder #(
     end
 
     if (skip_valid) note_skip(int'(skip_src));
+
+    // Every cell that leaves a window is reported once, and leaves on a lane
+    for (int lane = 0; lane < L; lane++) begin
+      if (free_valid[lane]) frees[int'(free_src[lane*NODE_W+:NODE_W])]++;
+    end
+    if (flushed_valid && exact_flush) begin
+      if (int'(flushed_expected) != (flush_head[int'(flushed_src)] & (SEQ_MOD - 1))) begin
+        fail($sformatf("source %0d: flush reports head %0d, model %0d", flushed_src, flushed_expected,
+                       flush_head[int'(flushed_src)] & (SEQ_MOD - 1)));
+      end
+    end
 
     // Lanes, handshakes of the coming edge
     for (int lane = 0; lane < L; lane++) begin
@@ -649,6 +668,7 @@ module tb_fab_reorder #(
       next_send[source] = gap + 1;
       for (int index = 1; index <= held; index++) inject(source, gap + index, index % 3);
       idle(10);
+      flush_head[source] = gap;
       flush(source);
       idle(4);
       for (int number = gap; number <= gap + held; number++) begin
@@ -809,6 +829,7 @@ module tb_fab_reorder #(
       delivered[source] = 0;
       skips[source] = 0;
       flushed[source] = 0;
+      frees[source] = 0;
       retired[source] = 1'b0;
       epoch[source]++;
     end
@@ -901,6 +922,12 @@ module tb_fab_reorder #(
     endcase
 
     drain();
+
+    for (int source = 0; source < NUM_NODES; source++) begin
+      if (frees[source] != delivered[source]) begin
+        fail($sformatf("source %0d: %0d frees reported, %0d cells delivered", source, frees[source], delivered[source]));
+      end
+    end
 
     // Every flushed cell was counted once and never delivered
     for (int source = 0; source < NUM_NODES; source++) begin
