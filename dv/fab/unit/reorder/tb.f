@@ -4,5 +4,5 @@ rtl/ick_ram_1r1w.v
 rtl/fab/ick_fab_reorder_bank.v
 rtl/fab/ick_fab_reorder_out.v
 rtl/fab/ick_fab_reorder.v
-dv/checkers/ick_fab_reorder_checker.sv
+dv/fab/checkers/ick_fab_reorder_checker.sv
 dv/fab/unit/reorder/tb_fab_reorder.sv
