@@ -56,6 +56,7 @@ module ick_fab_credit_sched #(
   localparam DEFICIT_W = REFILL_W + 1;
   localparam TOKEN_W = DEPTH_W + FRAC_W;
   localparam AGE_W = 2;
+  localparam SIZE_W = (OCC_W > QUANTUM_W) ? OCC_W : QUANTUM_W;
   localparam [QUANTUM_W-1:0] MIN_QUANTUM = 4;
   localparam [RATE_W-1:0] FULL_RATE = 2 << FRAC_W;
   localparam [COUNT_W-1:0] WINDOW_COUNT = WINDOW;
@@ -424,6 +425,7 @@ module ick_fab_credit_sched #(
   // ===========================================================================
   reg [          1:0] frees;
   reg [QUANTUM_W-1:0] granted_here;
+  reg [   SIZE_W-1:0] room_wide;
   reg                 grant_here;
   reg                 status_here;
   reg                 init_here;
@@ -500,8 +502,9 @@ module ick_fab_credit_sched #(
       // Counts
       granted_next[source*COUNT_W+:COUNT_W] = granted_reg[source*COUNT_W+:COUNT_W] +
           {{(COUNT_W - QUANTUM_W) {1'b0}}, granted_here};
-      room_now = room_reg[source*OCC_W+:OCC_W] - {{(OCC_W - QUANTUM_W) {1'b0}}, granted_here} +
-          {{(OCC_W - 2) {1'b0}}, frees};
+      room_wide = {{(SIZE_W - OCC_W) {1'b0}}, room_reg[source*OCC_W+:OCC_W]} -
+          {{(SIZE_W - QUANTUM_W) {1'b0}}, granted_here} + {{(SIZE_W - 2) {1'b0}}, frees};
+      room_now = room_wide[OCC_W-1:0];
       demand_kept = demand_reg[source*DEMAND_W+:DEMAND_W] -
           {{(DEMAND_W - QUANTUM_W) {1'b0}}, granted_here};
 
@@ -530,12 +533,15 @@ module ick_fab_credit_sched #(
       deficit_next[source*DEFICIT_W+:DEFICIT_W] = deficit_now;
 
       // Grant size and eligibility for the next pick. Both sizes are formed
-      // before the STATUS decision, which then only selects.
+      // before the STATUS decision, which then only selects. The room and a
+      // size are compared at the wider of their widths because either can be
+      // the wider one across the legal windows.
       size_kept = size_of_demand(demand_kept, quantum_used);
-      if ({{(OCC_W - QUANTUM_W) {1'b0}}, size_kept} > room_now) size_kept = room_now[QUANTUM_W-1:0];
+      if ({{(SIZE_W - QUANTUM_W) {1'b0}}, size_kept} > room_wide)
+        size_kept = room_wide[QUANTUM_W-1:0];
       size_status = status_size;
-      if ({{(OCC_W - QUANTUM_W) {1'b0}}, size_status} > room_now)
-        size_status = room_now[QUANTUM_W-1:0];
+      if ({{(SIZE_W - QUANTUM_W) {1'b0}}, size_status} > room_wide)
+        size_status = room_wide[QUANTUM_W-1:0];
       size_now = status_here ? size_status : size_kept;
       if (!up_next[source] || restart_next[source] || restart_here) size_now = {QUANTUM_W{1'b0}};
       size_next[source*QUANTUM_W+:QUANTUM_W] = size_now;
