@@ -402,7 +402,7 @@ Reorder pipeline.
                                                                bits, release choice, loss timer,
                                                                events
    ick_fab_reorder_bank    ``rtl/fab/ick_fab_reorder_bank.v``  One slot RAM bank behind
-                                                               ``ick_ram_1r1w`` with its four-entry
+                                                               ``ick_ram_1r1w`` with its eight-entry
                                                                write stash and forward lookup
    ick_fab_reorder_out     ``rtl/fab/ick_fab_reorder_out.v``   Output queue of four cell pairs and
                                                                the two receive lanes
@@ -421,7 +421,7 @@ The state of the unit at product size is listed below.
    Loss timers                 32 x 18 bits        Flops (armed, expired, arm time)
    Head bits                   32 x 4 bits         Flops
    Slot RAM                    4 x 2,048 x 33      ``ick_ram_1r1w``, one per bank
-   Stashes                     4 x 4 x 44 bits     Flops
+   Stashes                     4 x 8 x 44 bits     Flops
    Output queue                4 x 76 bits         Flops
    ==========================  ==================  ==============================================
 

@@ -141,7 +141,7 @@ queue, with the earlier cell on lane 0.
 4. Slot RAM writes and the stash
 ================================
 
-Each bank has a stash of four entries, a first-in first-out queue of address,
+Each bank has a stash of eight entries, a first-in first-out queue of address,
 payload and end-of-packet mark. Every stored arrival is appended to the stash
 of its bank at the end of A, so two arrivals in one bank in one cycle append
 two entries. In every cycle, each bank with a non-empty stash writes its
@@ -149,12 +149,16 @@ oldest entry to the RAM and removes it. A cell therefore reaches its bank no
 earlier than ``a + 1``.
 
 ``arrival_ready`` is registered. It is high in a cycle only when every stash
-will hold at most two entries at the start of that cycle, so the two arrivals
+will hold at most six entries at the start of that cycle, so the two arrivals
 of that cycle can never overflow a stash. The stash never drops a cell.
 Each bank writes one entry per cycle, twice the average load of two arrivals
-spread over four banks. Arrivals that keep to one bank for many cycles, such
-as two flows sent in step with equal numbers, fill its stash and hold
-``arrival_ready`` low for part of the time.
+spread over four banks. Random arrivals still put both cells of a cycle in
+one bank a quarter of the time. With four entries this held
+``arrival_ready`` low on about 2% of cycles at full load, which kept the
+receive lanes below the rate target of the specification's section 13, so
+the stash is eight entries deep. Arrivals that keep to one bank for many
+cycles, such as two flows sent in step with equal numbers, still fill a
+stash and hold ``arrival_ready`` low for part of the time.
 
 Forwarding covers the two cases in which the RAM cannot return a stored cell.
 A cell whose write is still in the stash is read from the stash, and so is a
@@ -297,7 +301,7 @@ model sizes are listed below.
    Window                      4         256
    Sequence numbers            mod 16    mod 2^16
    Banks                       4         4
-   Stash entries per bank      2         4
+   Stash entries per bank      2         8
    Output queue pairs          2         4
    Flushes per run             1         any
    ==========================  ========  =======================================

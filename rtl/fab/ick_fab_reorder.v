@@ -50,8 +50,8 @@ module ick_fab_reorder #(
   localparam ENTRY_W = DATA_W + 1;
   localparam [31:0] WINDOW_FULL = WINDOW;
   localparam [SEQ_W-1:0] WINDOW_SEQ = WINDOW_FULL[SEQ_W-1:0];
-  localparam STASH_DEPTH = 4;
-  localparam STASH_COUNT_W = 3;
+  localparam STASH_DEPTH = 8;
+  localparam STASH_COUNT_W = 4;
   localparam STASH_LIMIT = STASH_DEPTH - 2;
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = 3;
