@@ -91,8 +91,10 @@ class fab_apb;
     vif.pprot   <= 3'($urandom_range(7));
     @(posedge vif.pclk);
     vif.penable <= 1;
+    // PREADY is read at the falling edge, before the rising edge that ends
+    // the transfer
     forever begin
-      @(posedge vif.pclk);
+      @(negedge vif.pclk);
       if (!vif.presetn) break;
       if (vif.pready === 1'b1) begin
         rdata = vif.prdata;
@@ -105,6 +107,7 @@ class fab_apb;
         break;
       end
     end
+    @(posedge vif.pclk);
     idle();
     lock.put();
   endtask
@@ -172,6 +175,7 @@ class fab_port;
   // consumer and links
   real               p_rx_ready;
   bit                rx_stall;
+  bit                rx_together;
   real               p_link_ready;
   bit                link_up     [NL];
   bit                in_offered  [NL];
@@ -201,6 +205,7 @@ class fab_port;
     traffic     = new();
     p_tx_valid  = 1.0;
     p_rx_ready  = 1.0;
+    rx_together = $test$plusargs("RX_LANES_TOGETHER");
     p_link_ready = 1.0;
     rx_stall    = 0;
     use_credits = 1;
