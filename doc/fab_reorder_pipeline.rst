@@ -114,7 +114,9 @@ down by the cells that P released and the skip that K made for ``S`` in the
 cycle before (at most two places), and they are zero when F flushed ``S`` in
 the cycle before. Bits that the cycle before set are not seen until the next
 cycle. The corrected bits can therefore miss a stored cell for one cycle but
-never show a cell that is not stored.
+never show a cell that is not stored. A release or skip in cycle ``p - 1`` thus
+lets the next cells of its source, when they were stored by cycle ``p - 2``,
+be chosen in cycle ``p``.
 
 Stage P then chooses up to two cells, in round-robin order from a pointer
 that moves past the last source chosen:
@@ -315,7 +317,8 @@ stored cell and no release a free one, that the stored count matches the
 map, that every held slot is within the credits, that no arrival within the
 credits is OUT_OF_WINDOW, that no stash overflows, and that no bank is read
 twice in a cycle. A liveness property states that from every state the unit
-can drain.
+can drain. ``formal/fab/run_pipeline_model`` generates the
+verifier, compiles it and fails unless Rumur reports no error.
 
 Numbers of each source are moved back by a multiple of the window whenever
 ``freed`` passes one, which changes no outcome and keeps the state space
@@ -335,18 +338,32 @@ The findings and decisions of the model are listed below.
          flush cycle moves ``known`` past ``expected`` of the new    the flush, and the credit scheduler gives
          flow, and the timer later skips a number that the new       no sent count of the old flow in the flush
          flow never sent.                                            cycle or later (section 5).
-   M2    Skips free credits at once while the cells chosen before    Numbers are kept modulo 16 rather than 8,
-         them are still in the output queue, so numbers in flight    twice the window plus the cells in the
-         span up to twice the window.                                pipeline, so that ``newer`` stays exact.
+   M2    Skips free credits at once while the cells chosen before    The model keeps numbers modulo 16 rather
+         them are still in the output queue, so numbers in flight    than 8, so that ``newer`` stays exact over
+         span up to twice the window.                                twice the window. The unit is unchanged.
    ====  ==========================================================  ==========================================
 
 The runs are listed below. They were made on a shared machine with a load of
-about 50 on 8 cores.
+about 50 on 8 cores, where none of them finished within five minutes. No run
+has yet covered the whole state space, so the model is not a pass, and the
+unit testbench and the proof of the unit carry the checks meanwhile. With
+one pair in the output queue a pick waits until the pair before it has
+left, so that run leaves out the correction of the head bits by the picks
+of the cycle before.
 
 .. table:: Model runs
 
    ===========================  ============  ============  ==============================
    Configuration                States        Time          Result
    ===========================  ============  ============  ==============================
-   RUNS_PLACEHOLDER
+   As in this file              4.05 million  1,500 s       No error. Stopped at the time
+                                                            limit with 0.4 million states
+                                                            queued: undecided
+   As in this file, output      3.42 million  900 s         No error. Stopped at the time
+   queue of one pair                                        limit with 0.15 million states
+                                                            queued: undecided
+   An earlier form with a       4.9 million   700 s         No error. Stopped with 0.37
+   sender rule, repeats, stale                              million states queued:
+   arrivals, sent counts and                                undecided
+   flow down
    ===========================  ============  ============  ==============================

@@ -16,21 +16,27 @@ The top-level testbench is built from the parts below.
 
 .. table:: Top-level testbench parts
 
-   ===================  ===================  ====================================================
-   Part                 File                 Function
-   ===================  ===================  ====================================================
-   Top level            tb_top.sv            Clocks, pin packing, DUT, bound checker, watchdog
-   Interface            ick_tm_if.sv         Pins and observation nets, sized for the product
-   Traffic sources      ick_env.sv           Saturating, Bernoulli and on/off ingress ports
-   MAC model            ick_env.sv           Cell slots per port, one credit per freed slot
-   APB master           ick_env.sv           APB4 transfers on ``pclk``, checked on completion
-   Reference model      ick_model.sv         Admission, counters, grants, dequeues, pause
-   Cover points         ick_model.sv         Hit counters of section 4, printed per test
-   Tests                ick_tests.sv         Directed and random tests selected by ``+TEST``
-   Bound checker        ick_tm_checker.sv    Handshakes, decision latency, reset, pointer count
-   Bound checker        ick_core_checker.sv  Cell ownership and queue order against its own model,
-                                             shared with the whole-block proof
-   ===================  ===================  ====================================================
+   ===================  ===============================  ====================================================
+   Part                 File                             Function
+   ===================  ===============================  ====================================================
+   Top level            tb_top.sv                        Clocks, pin packing, DUT, bound checker, watchdog
+   Interface            ick_tm_if.sv                     Pins and observation nets, sized for the product
+   Traffic sources      ick_env.sv                       Saturating, Bernoulli and on/off ingress ports
+   MAC model            ick_env.sv                       Cell slots per port, one credit per freed slot
+   APB master           ick_env.sv                       APB4 transfers on ``pclk``, checked on completion
+   Reference model      ick_model.sv                     Admission, counters, grants, dequeues, pause
+   Cover points         ick_model.sv                     Hit counters of section 4, printed per test
+   Tests                ick_tests.sv                     Directed and random tests selected by ``+TEST``
+   Bound checker        ick_tm_checker.sv                Handshakes, decision latency, reset, pointer count
+   Bound checker        ick_core_checker.sv              Cell ownership and queue order against its own model,
+                                                         shared with the whole-block proof
+   Bound checker        ick_egress_walk_checker.sv       Each dequeued cell follows the walk of its port's
+                                                         removed descriptor, shared with the egress proof
+   Bound checker        ick_free_cells_chain_checker.sv  Link writes and completion first cells of each grant
+                                                         lane, shared with the grant-lane proof
+   Bound checker        ick_multicast_fanout_checker.sv  Each completion appended once at every port of its
+                                                         bitmap, shared with the fan-out check
+   ===================  ===============================  ====================================================
 
 The reference model is a transaction-level copy of the specification. It
 decides every accepted descriptor at its acceptance cycle, lane 0 first, and
@@ -38,7 +44,11 @@ compares the decision five cycles later. It follows every grant and dequeue,
 keeps the reference counts of the cells, and compares every observation net
 on every cycle with the counter changes delayed as the specification gives
 them. It evaluates the pause state of every group each cycle and compares
-``m_pause`` with it, and it predicts the value of every register read.
+``m_pause`` with it, and it predicts the value of every register read. The
+APB crossing does not fix the core cycle in which a read samples the block,
+so a ``PAUSE_STATE`` read taken during traffic must equal the model's pause
+vector in one of the core cycles from the start of the transfer to its
+completion.
 
 The scheduler's picks cannot be seen, so strict priority is checked against
 the pick rule of section 10.2. A packet that starts on a port was picked no
@@ -178,6 +188,12 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
                                         beside a lossless priority, with LANE drops, and a LANE
                                         counter cleared by a write and kept by a write without
                                         strobes
+   registers_pause            1         ``PAUSE_STATE`` read 484 times during lossless traffic on    8.1, 9.1,     Passes
+                                        groups of all four words, each read equal to the model's     9.3, 11
+                                        pause vector in a cycle of its transfer. The groups cross
+                                        XOFF and XON, at least one XON crossing falls in a cycle
+                                        with a dequeue, and commits mask and unmask a priority
+                                        whose groups are past XOFF
    random_start               1, 5      Two-state random start value in every flip-flop              3.2           Passes
    review_reset_multicast     1         Core reset while multicast cells have some copies sent,      3.2, 7        Passes
                                         those pointers granted again to multicast packets and
@@ -487,8 +503,8 @@ control output is unknown after reset, which the gate-level run of
 
 The cover points are the events that the requirements name. Each is a hit
 counter in the reference model, sampled from the ports and observation nets
-through the model's own state, except the two APB points, which are sampled
-on ``pclk``. Every top-level test prints the table of hits at its end. The
+through the model's own state. The two APB reset points are sampled on
+``pclk``, and the two ``PAUSE_STATE`` points when a read completes. Every top-level test prints the table of hits at its end. The
 cover points are listed below, with the section of the Interface
 Specification that names each event.
 
@@ -535,6 +551,8 @@ Specification that names each event.
    enq_first_ready_cycle        A descriptor accepted in the first ready cycle after a core reset   3.2
    apb_reset_mid_traffic        APB reset alone while the core carries traffic                      3.3
    apb_first_cycle_access       An APB transfer starting in the first cycle after an APB reset      3.3
+   pause_state_set              A ``PAUSE_STATE`` read returns a set bit                            8.1, 9.1
+   pause_state_moving           A ``PAUSE_STATE`` read whose word changes during the transfer       8.1, 9.1
    ===========================  ==================================================================  ========
 
 The point ``last_pointer_both_lanes`` cannot be reached at the top level. The
@@ -628,7 +646,11 @@ the two dequeue lanes carry different ports by PDR. Dequeue ownership, copy
 counts and queue order are checked to 34 cycles, which takes in the first
 dequeue in cycle 33, and the dequeue bound to 54, so these rest beyond their
 depth on the simulation runs of the bound checker. The queue manager's own
-order is proved without a bound at 8 descriptors per pool. The dequeue
+order is proved without a bound at 8 descriptors per pool, and so are the
+egress walk and the grant lanes' link writes and completions. The
+multicast fan-out into queue appends is checked to 11 cycles. The bound
+checkers of these three run in every top-level test and in the unit tests
+of their units. The dequeue
 bound of the interface specification (30 cycles, section 10.3) holds only
 at two ports with one class each, so the proof and the top-level runs at
 that size set it, and the other runs leave it off.
