@@ -42,6 +42,15 @@ module ick_fab_registers_checker #(
   initial core_started = 1'b0;
   always @(posedge clk) core_started <= 1'b1;
 
+  // State is unknown, or random in a run from a random start, until each
+  // domain has been through its first reset
+  logic core_reset_seen;
+  logic apb_reset_seen;
+  initial core_reset_seen = 1'b0;
+  initial apb_reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) core_reset_seen <= 1'b1;
+  always @(posedge pclk) if (!presetn) apb_reset_seen <= 1'b1;
+
   // ---------------------------------------------------------------------------
   // APB4 completion
   // ---------------------------------------------------------------------------
@@ -58,7 +67,7 @@ module ick_fab_registers_checker #(
   assert property (p_pready_one_cycle);
 
   property p_outputs_quiet;
-    @(posedge pclk) !pready |-> !pslverr && prdata == 32'd0;
+    @(posedge pclk) disable iff (!apb_reset_seen || !presetn) !pready |-> !pslverr && prdata == 32'd0;
   endproperty
   a_outputs_quiet :
   assert property (p_outputs_quiet);
@@ -103,7 +112,7 @@ module ick_fab_registers_checker #(
   assert property (p_request_falls_after_ack);
 
   property p_ack_inside_active;
-    @(posedge clk) ack |-> active;
+    @(posedge clk) disable iff (!core_reset_seen || !rst_n) ack |-> active;
   endproperty
   a_ack_inside_active :
   assert property (p_ack_inside_active);
