@@ -88,12 +88,15 @@ function void fab_port::drive();
     end
   end
 
-  // consumer; one that takes its lanes together draws once for both
+  // consumer; one that takes its lanes together draws once for both, and
+  // otherwise lane 1 is ready only with lane 0, as the receive lane rule asks
   if (rx_together) begin
     bit ready = !rx_stall && chance(p_rx_ready);
     for (int l = 0; l < LANES; l++) vif.rx_ready[l] <= ready;
   end else begin
-    for (int l = 0; l < LANES; l++) vif.rx_ready[l] <= !rx_stall && chance(p_rx_ready);
+    bit ready0 = !rx_stall && chance(p_rx_ready);
+    vif.rx_ready[0] <= ready0;
+    for (int l = 1; l < LANES; l++) vif.rx_ready[l] <= ready0 && chance(p_rx_ready);
   end
 endfunction
 
