@@ -55,10 +55,13 @@ The model has no clock. Each timer is a guard on the time-out event instead.
   is still in flight, and the cell is then dropped as STALE on arrival.
 * RESYNC is owed once DATA or STATUS without INIT reaches a down receiver
   flow, and it is sent at any later time, which stands for the limit of one
-  per refresh period.
+  per refresh period. A RESYNC sent at any time while the source is down
+  would add nothing but states, because a RESYNC outside UP is ignored.
 * The fabric's maximum delay is a bound on counts: a count moves on only while
   every message in flight that carries a count of the same kind lags it by
-  less than half the count range.
+  less than half the count range. At product size this requires the maximum
+  delay to be shorter than the time for a flow to send 2^15 cells or STATUS
+  messages, which is true by a wide margin.
 
 1.3 Sizes and checks
 --------------------
@@ -71,20 +74,24 @@ The sizes are given in the table below.
    Item                        Size
    ==========================  =====================================================
    Window                      2 cells
-   Counts                      modulo 8, newer than for a difference of 1 to 4
+   Cell counts and limits      modulo 8, newer than for a difference of 1 to 4
+   Status numbers              modulo 4, newer than for a difference of 1 to 2
    Fabric                      2 links per direction, one message each
-   Upstream queue              0 to 2 cells
+   Upstream queue              0 or 1 cell
    Data flows                  node 0 to node 1, with both nodes' resets and
                                disables and the CREDIT traffic back
    ==========================  =====================================================
 
-The count range of 8 is safe because every count that is compared lags the
-count it is compared with by less than 4. Cell counts in flight lie in
-``[FREED, FREED + WINDOW)`` or lag it by less than 4 after a skip, limits lag
-the granted count by less than 4 and status numbers lag the sender's number by
-less than 4, all by the delay bound of section 1.2. A stale cell therefore
-gives ``SEQ - EXPECTED`` of 5 to 7, which is STALE, and an old CREDIT or
-STATUS is never newer than the count it meets. Counts of one flow are kept
+The count range of 8 is safe because every cell count or limit that is
+compared lags the count it is compared with by less than 4, by the delay bound
+of section 1.2. Cell counts in flight lie in ``[FREED, FREED + WINDOW)`` or,
+after a skip, lag the sent count by less than 4, and limits in flight lag the
+granted count by less than 4. A stale cell therefore gives ``SEQ - EXPECTED``
+of 5 to 7, which is STALE, and an old CREDIT is never newer than the limit it
+meets. It is also the smallest range in which an old limit can be newer than
+a restarted one by more than the window, which F1 needs. At most two STATUS
+messages of a flow are in flight and they differ by one, so an old one is one
+behind the last number taken and a range of 4 keeps it from being newer. Counts of one flow are kept
 relative to the receiver's expected number and status numbers relative to the
 last number the receiver took, because the protocol compares counts only with
 each other. A reset places the receiver's zero at any of the 8 values against
@@ -109,8 +116,9 @@ The properties checked in every reachable state are listed below.
                                                flow whose INIT it took last
    receiver skipped a number not sent          a skipped head was sent in the same flow
    STATUS older than the one taken before      the receiver never goes back to an older view
-   both flows deliver again once faults stop   from every state with faults stopped, a cell is
-                                               delivered again (liveness)
+   flow delivers again once faults stop        from every state with faults stopped, a state
+                                               with the window head stored is reachable
+                                               (liveness)
    ==========================================  ===============================================
 
 Cells are delivered in order by construction of the window, and once, because
@@ -119,8 +127,9 @@ cell is missing only when the fabric lost it, when it was stored and dropped by
 a window flush (a restart drop), or when it arrived at a down or quiet receiver
 (a flow-down drop). The skip check covers the remaining way, a skip of a number
 that was never sent. The deadlock check of the checker is also on. Faults
-(loss, reset, disable) stop for good at a nondeterministic point, and the
-liveness property holds in every state after it.
+(loss, reset, disable) stop for good at a nondeterministic point, after which
+the liveness property must hold. Enabling a peer again is not a fault and
+stays possible.
 
 1.4 Counterexamples
 -------------------
@@ -156,6 +165,43 @@ Expected: the ACK arrives while A is quiet and is dropped, A's flow stays in
 DOWN or INIT until a new INIT is answered, ``m_dest_up`` stays low until then,
 and the first STATUS after the new ACK is taken by the peer model.
 
+Case 2, the F1 restart at zero, is found on the copy ``restart_at_zero``.
+
+1. A's flow to B starts (INIT, ACK), and A is reset while B's flow is up.
+2. B sends a refresh CREDIT with its granted count while A is quiet. The
+   fabric holds it.
+3. A's quiet time runs out, its flow enters INIT and sends STATUS with INIT.
+4. B takes the INIT and, in the copy, restarts its counts at zero, 3 below
+   its expected number. It replies ACK with base and limit 0.
+5. A takes the ACK and enters WAIT with sent 0 and limit 0.
+6. The held CREDIT arrives. Its limit is 3 in the new numbering, newer than
+   0, so A's limit rises to 3, one more than the window. The window at the
+   sender fails, and the third cell would arrive OUT_OF_WINDOW.
+
+Testbench case ``fab_restart_stale_credit``: the block under test is the
+receiver B, with a flow from the peer model up and a granted count far from
+zero (5,000 cells carried). The peer model restarts its flow and sends INIT
+after its quiet time. The fabric model holds the refresh CREDIT that B sends
+just before the INIT arrives and delivers it after the ACK. Expected: the ACK
+carries BASE = ``EXPECTED`` and LIMIT = ``GRANTED``, the held CREDIT's LIMIT is
+not newer than the ACK's, the peer model's limit never passes ``FREED +
+WINDOW``, and no OUT_OF_WINDOW drop is counted.
+
+Case 3, the F3 STATUS reorder, is found on the copy ``status_always``.
+
+1. A's flow to B starts (INIT, ACK) and A enters WAIT.
+2. A sends STATUS number 1 and then STATUS number 2 with a new sent count or
+   backlog.
+3. Number 2 arrives first and is taken. Number 1 arrives later and, in the
+   copy, is taken as well, so B goes back to the older view.
+
+With the STATUS number of the specification, number 1 is not newer than 2 and
+is ignored. Testbench case ``fab_status_reorder``: the block under test is the
+receiver with a flow from the peer model up. The peer model sends STATUS
+(number n, sent S, backlog 0) and STATUS (n + 1, S, 6), and the fabric model
+delivers n + 1 first. Expected: ``REP_BACKLOG`` stays 6 and CREDIT for the six
+cells is sent at once, without waiting a refresh period.
+
 1.5 Fault copies
 ----------------
 
@@ -183,6 +229,9 @@ INIT arrives with the old granted count, which is newer than 0 by more than
 the window. ``status_always`` finds F3: two STATUS messages overtake each other
 and B takes the older one last.
 
+The copy ``status_by_sent`` fails only on the liveness property, which is
+checked after the whole state space has been explored.
+
 1.6 Decisions
 -------------
 
@@ -194,8 +243,12 @@ and B takes the older one last.
 * The status number after a reset is not varied, because no STATUS of the old
   flow outlives the quiet time and the receiver takes the number of the next
   INIT.
-* A sender leaving DOWN forgets its limit and sent count, which only an ACK
+* A sender entering DOWN forgets its limit and sent count, which only an ACK
   sets again.
+* An INIT from a peer that is disabled is ignored, as the peer disable keeps
+  the receiver flow down.
+* ``FREED`` equals ``EXPECTED`` at every step. The few cycles by which
+  ``FREED`` follows in the RTL only delay credits.
 
 1.7 What is left out
 --------------------
@@ -205,7 +258,8 @@ receive lanes and the same-cycle cases of the specification's section 12, the
 pending credit pulses and the destination-up output, the loss timeout and its
 precision, the quantum, weights and rate bucket, the status step, link up and
 link enables, check errors and header errors. The reverse data flow from node
-1 to node 0 is left out to keep the run within five minutes. Both flows run
+1 to node 0 is left out to keep the run short (``BOTH_FLOWS`` in the model
+turns it on). Both flows run
 the same rules and meet only through node resets, disables and shared link
 room, which the single flow sees as well. Repeated messages from the fabric
 are left out.

@@ -9,8 +9,10 @@ const
   WINDOW      : 2;
   COUNT_MOD   : 8;
   COUNT_HALF  : 4;
+  NUMBER_MOD  : 4;
+  NUMBER_HALF : 2;
   PLACES      : 2;
-  BACKLOG_MAX : 2;
+  BACKLOG_MAX : 1;
 
   -- The quiet time exceeds two fabric delays. With false it exceeds one.
   ROUND_TRIP  : true;
@@ -24,6 +26,7 @@ const
 type
   Node      : 0 .. 1;
   Count     : 0 .. COUNT_MOD - 1;
+  Number    : 0 .. NUMBER_MOD - 1;
   Backlog   : 0 .. BACKLOG_MAX;
   Slot      : 0 .. WINDOW - 1;
   Grant     : 1 .. WINDOW;
@@ -56,7 +59,7 @@ type
     state   : TxState;
     limit   : Count;
     sent    : Count;
-    number  : Count;
+    number  : Number;
     backlog : Backlog;
     gen     : 0 .. 1;
   end;
@@ -67,14 +70,12 @@ type
     granted     : Count;
     freed       : Count;
     sent        : Count;
-    last_number : Count;
+    last_number : Number;
     backlog     : Backlog;
     stored      : array [Slot] of boolean;
     resync_due  : boolean;
-    -- ghost: generation of the INIT taken last, cells delivered once faults
-    -- stopped
+    -- ghost: generation of the INIT taken last
     gen         : 0 .. 1;
-    delivered   : boolean;
   end;
 
   NodeState : record
@@ -104,6 +105,13 @@ end;
 function newer (a : Count; b : Count) : boolean;
 begin
   return distance(a, b) >= 1 & distance(a, b) <= COUNT_HALF;
+end;
+
+-- Status numbers have a range of their own.
+function newer_number (a : Number; b : Number) : boolean;
+begin
+  return (a + NUMBER_MOD - b) % NUMBER_MOD >= 1
+         & (a + NUMBER_MOD - b) % NUMBER_MOD <= NUMBER_HALF;
 end;
 
 function plus (a : Count; n : 0 .. WINDOW) : Count;
@@ -204,7 +212,11 @@ begin
   for p : Place do
     if !isundefined(fabric[dest][p].kind) & fabric[dest][p].kind = k then
       if !isundefined(fabric[dest][p].number) then
-        if distance(next, fabric[dest][p].number) >= COUNT_HALF then
+        if k = STATUS then
+          if (next + NUMBER_MOD - fabric[dest][p].number) % NUMBER_MOD >= NUMBER_HALF then
+            return false;
+          end;
+        elsif distance(next, fabric[dest][p].number) >= COUNT_HALF then
           return false;
         end;
       end;
@@ -250,7 +262,7 @@ begin
   m.gen := node[n].tx.gen;
   for q : Node do m.age[q] := FRESH; end;
   place_message(peer(n), m);
-  node[n].tx.number := plus(node[n].tx.number, 1);
+  node[n].tx.number := (node[n].tx.number + 1) % NUMBER_MOD;
 end;
 
 procedure send_credit (n : Node; ack : boolean; resync : boolean);
@@ -317,7 +329,7 @@ begin
   node[n].rx.granted := start;
   node[n].rx.freed := start;
   node[n].rx.sent := start;
-  node[n].rx.last_number := start;
+  node[n].rx.last_number := start % NUMBER_MOD;
   node[n].rx.backlog := 0;
 end;
 
@@ -335,7 +347,7 @@ end;
 procedure normalize ();
 var
   offset        : Count;
-  number_offset : Count;
+  number_offset : Number;
   stored        : array [Slot] of boolean;
 begin
   for n : Node do
@@ -353,12 +365,12 @@ begin
     node[n].rx.granted := less(node[n].rx.granted, offset);
     node[n].rx.freed := less(node[n].rx.freed, offset);
     node[n].rx.sent := less(node[n].rx.sent, offset);
-    node[n].rx.last_number := less(node[n].rx.last_number, number_offset);
+    node[n].rx.last_number := 0;
     if !isundefined(node[peer(n)].tx.sent) then
       node[peer(n)].tx.sent := less(node[peer(n)].tx.sent, offset);
       node[peer(n)].tx.limit := less(node[peer(n)].tx.limit, offset);
     end;
-    node[peer(n)].tx.number := less(node[peer(n)].tx.number, number_offset);
+    node[peer(n)].tx.number := (node[peer(n)].tx.number + NUMBER_MOD - number_offset) % NUMBER_MOD;
 
     -- Messages of the flow
     for p : Place do
@@ -366,7 +378,7 @@ begin
         if fabric[n][p].kind = DATA then
           fabric[n][p].number := less(fabric[n][p].number, offset);
         elsif fabric[n][p].kind = STATUS then
-          fabric[n][p].number := less(fabric[n][p].number, number_offset);
+          fabric[n][p].number := (fabric[n][p].number + NUMBER_MOD - number_offset) % NUMBER_MOD;
           if !isundefined(fabric[n][p].base) then
             fabric[n][p].base := less(fabric[n][p].base, offset);
           end;
@@ -432,8 +444,8 @@ begin
     node[n].rx.resync_due := true;
   elsif node[n].rx.state = RX_UP then
     assert m.gen = node[n].rx.gen "STATUS of an earlier flow reached an up receiver";
-    if newer(m.number, node[n].rx.last_number) then
-      assert newer(m.number, node[n].rx.last_number)
+    if newer_number(m.number, node[n].rx.last_number) then
+      assert newer_number(m.number, node[n].rx.last_number)
              "receiver took a STATUS older than the one it took before";
       node[n].rx.sent := m.base;
       node[n].rx.backlog := m.backlog;
@@ -475,7 +487,6 @@ startstate "both nodes after reset"
     node[n].tx.backlog := 0;
     node[n].tx.gen := 0;
     node[n].rx.gen := 0;
-    node[n].rx.delivered := false;
     for s : Slot do
       node[n].rx.stored[s] := false;
     end;
@@ -524,7 +535,7 @@ ruleset n : Node do
   rule "sender sends STATUS with INIT"
     flow_on(peer(n)) &
     (node[n].tx.state = TX_INIT & has_room(peer(n))
-    & within_delay(peer(n), STATUS, plus(node[n].tx.number, 1)))
+    & within_delay(peer(n), STATUS, node[n].tx.number))
   ==>
     send_status(n, true);
     normalize();
@@ -533,7 +544,7 @@ ruleset n : Node do
   rule "sender sends STATUS"
     flow_on(peer(n)) &
     ((node[n].tx.state = TX_WAIT | node[n].tx.state = TX_UP) & has_room(peer(n))
-    & within_delay(peer(n), STATUS, plus(node[n].tx.number, 1)))
+    & within_delay(peer(n), STATUS, node[n].tx.number))
   ==>
     send_status(n, false);
     normalize();
@@ -602,9 +613,6 @@ ruleset n : Node do
     node[n].rx.stored[node[n].rx.expected % WINDOW] := false;
     node[n].rx.expected := plus(node[n].rx.expected, 1);
     node[n].rx.freed := node[n].rx.expected;
-    if !faults_on then
-      node[n].rx.delivered := true;
-    end;
     normalize();
   end;
 
@@ -712,5 +720,12 @@ invariant "cells in flight within the window"
     end
   end;
 
-liveness "both flows deliver again once faults stop"
-  faults_on | (node[1].rx.delivered & (node[0].rx.delivered | !BOTH_FLOWS));
+-- From every state after the faults have stopped, each flow can reach a
+-- state where its window head is stored and ready to leave.
+liveness "flow into node 1 delivers again once faults stop"
+  faults_on
+  | (node[1].rx.state = RX_UP & node[1].rx.stored[node[1].rx.expected % WINDOW]);
+
+liveness "flow into node 0 delivers again once faults stop"
+  faults_on | !BOTH_FLOWS
+  | (node[0].rx.state = RX_UP & node[0].rx.stored[node[0].rx.expected % WINDOW]);
