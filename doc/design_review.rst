@@ -186,9 +186,9 @@ test or run that covers it.
    ====  ========  ==============================================  ==============================================  ============================
    Id    Severity  Failing case                                    Fix                                             Covered by
    ====  ========  ==============================================  ==============================================  ============================
-   F1    critical  Flow A to B is up with B's granted count at     The numbering continues across a restart. B     make model (restart_at_zero
-                   5,000. A resets and sends INIT, and B restarts  keeps expected and granted, and the ACK         fails, messages passes),
-                   at zero and replies ACK with limit 0. A         carries the base and the limit. Every CREDIT    fab_restart_stale_credit
+   F1    critical  Flow A to B is up with B's granted count at     The numbering continues across a restart. B     make model (restart_at_zero),
+                   5,000. A resets and sends INIT, and B restarts  keeps expected and granted, and the ACK         fab_restart_stale_credit
+                   at zero and replies ACK with limit 0. A         carries the base and the limit. Every CREDIT
                    CREDIT(5,000) that B sent before it saw the     sent before the INIT is then not newer. Counts
                    INIT arrives after the ACK, is newer than 0     are zero only after B's own reset.
                    and gives A credits far past the window.
@@ -198,7 +198,7 @@ test or run that covers it.
                    a wait of its own, counted LOST, and dropped    The recovery target is twice the timeout plus
                    as STALE when it arrives.                       8 cycles.
    F3    major     Two STATUS messages of one flow overtake each   STATUS carries its own absolute number, and     make model (status_always
-                   other, and B takes the older backlog of 0       the receiver takes sent count and backlog only  and status_by_sent fail),
+                   other, and B takes the older backlog of 0       the receiver takes sent count and backlog only  and status_by_sent),
                    last, so the flow idles for a refresh period.   from a STATUS newer than the last one taken.    fab_status_reorder
                    With a newer-sent rule instead, B ignores the
                    newer STATUS and the flow hangs.
@@ -212,9 +212,9 @@ test or run that covers it.
                    largest flow needs 1.07 cells per cycle, and a  The window is 256 cells, the share target is    fab_single_flow
                    128-cell window caps one flow at 0.85 cells     set at 1.5 cells per cycle and a single-flow
                    per cycle over a 150-cycle round trip.          target of 0.95 cells per cycle is added.
-   M1    major     A resets while its INIT is in flight. B takes   The quiet time must exceed twice the fabric's   make model (quiet_one_delay
-                   the INIT and replies ACK. A's quiet time of     maximum delay, so that every reply to a         fails, messages passes),
-                   one fabric delay runs out with the ACK still    message sent before the quiet time began has    fab_stale_ack_after_reset
+   M1    major     A resets while its INIT is in flight. B takes   The quiet time must exceed twice the fabric's   make model (quiet_one_delay),
+                   the INIT and replies ACK. A's quiet time of     maximum delay, so that every reply to a         fab_stale_ack_after_reset
+                   one fabric delay runs out with the ACK still    message sent before the quiet time began has
                    in flight, and A's new flow takes the old ACK   left the fabric as well.
                    and goes UP unseen by B. B ignores A's STATUS
                    until A's restarted numbers pass the old one.

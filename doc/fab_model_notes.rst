@@ -230,7 +230,15 @@ the window. ``status_always`` finds F3: two STATUS messages overtake each other
 and B takes the older one last.
 
 The copy ``status_by_sent`` fails only on the liveness property, which is
-checked after the whole state space has been explored.
+checked after the whole state space has been explored, so it takes as long as
+the model itself.
+
+The model at the sizes of section 1.3 has more than 12.8 million states. A
+run of 1,500 s found no violation in that part but did not reach the end, so
+the model has not yet passed and ``make model`` fails on it with its time
+limit (``TIME_LIMIT``, in seconds, raises it). Until a run completes, the
+pass of the correct model and the liveness result of ``status_by_sent`` are
+open.
 
 1.6 Decisions
 -------------
