@@ -233,12 +233,15 @@ The copy ``status_by_sent`` fails only on the liveness property, which is
 checked after the whole state space has been explored, so it takes as long as
 the model itself.
 
-The model at the sizes of section 1.3 has more than 12.8 million states. A
-run of 1,500 s found no violation in that part but did not reach the end, so
-the model has not yet passed and ``make model`` fails on it with its time
-limit (``TIME_LIMIT``, in seconds, raises it). Until a run completes, the
-pass of the correct model and the liveness result of ``status_by_sent`` are
-open.
+``make model`` also runs the model with faults that never stop
+(``FAULTS_STOP`` false, run ``safety``), which checks every safety property
+and deadlock without the liveness property in a smaller state space. The
+model at the sizes of section 1.3 has more than 12.8 million states with the
+liveness check and more than 3.7 million without it. Runs of 1,500 s and
+660 s found no violation in those parts but did not reach the end, so neither
+has passed yet and ``make model`` fails on both at its time limit
+(``TIME_LIMIT``, in seconds, raises it). Until a run completes, the pass of
+the correct model and the liveness result of ``status_by_sent`` are open.
 
 1.6 Decisions
 -------------

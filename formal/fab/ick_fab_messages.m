@@ -20,6 +20,9 @@ const
   -- Both data flows, or only the flow from node 0 to node 1
   BOTH_FLOWS  : false;
 
+  -- Faults can stop, for the liveness check. With false they never stop.
+  FAULTS_STOP : true;
+
 -- -----------------------------------------------------------------------------
 -- Types
 -- -----------------------------------------------------------------------------
@@ -687,7 +690,7 @@ ruleset n : Node do
 end;
 
 rule "faults stop"
-  faults_on
+  FAULTS_STOP & faults_on
 ==>
   faults_on := false;
   normalize();
