@@ -237,7 +237,7 @@ the model itself.
 (``FAULTS_STOP`` false, run ``safety``), which checks every safety property
 and deadlock without the liveness property in a smaller state space. The
 model at the sizes of section 1.3 has more than 12.8 million states with the
-liveness check and more than 3.7 million without it. Runs of 1,500 s and
+liveness check and more than 5.5 million without it. Runs of 1,500 s and
 660 s found no violation in those parts but did not reach the end, so neither
 has passed yet and ``make model`` fails on both at its time limit
 (``TIME_LIMIT``, in seconds, raises it). Until a run completes, the pass of
