@@ -153,7 +153,10 @@ formal-long:
 # -----------------------------------------------------------------------------
 # The fabric message model passes and each fault copy fails with its property.
 model:
-	@formal/fab/run_models
+	@status=0; \
+	formal/fab/run_models || status=1; \
+	formal/fab/run_pipeline_model || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Mutants
