@@ -117,6 +117,7 @@ elab:
 synth:
 	@$(SYNTH_RUN) product
 	@$(SYNTH_RUN) layout
+	@$(SYNTH_RUN) fab
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; exit 2; }
