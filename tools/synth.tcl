@@ -56,6 +56,8 @@ foreach unit $::env(SYN_UNITS) {
 }
 puts "--- report paths"
 report_checks -path_count 10
+puts "--- report estimate"
+report_estimate -path_count 4
 puts "--- report worst slack"
 report_worst_slack -max
 puts "--- report end"
