@@ -44,8 +44,6 @@ module ick_fab_checker #(
 );
 
   localparam L         = `ICK_FAB_LANES;
-  localparam RX_W      = NODE_W + 1 + DATA_W;
-  localparam TX_W      = NODE_W + 1 + DATA_W;
   localparam PULSE_W   = 20;
 
   // ---------------------------------------------------------------------------
@@ -67,39 +65,33 @@ module ick_fab_checker #(
   genvar g;
   generate
     for (g = 0; g < L; g = g + 1) begin : g_lane
-      wire [RX_W-1:0] rx_cell = {m_rx_src[g*NODE_W +: NODE_W], m_rx_eop[g], m_rx_data[g*DATA_W +: DATA_W]};
-      wire [TX_W-1:0] tx_cell = {s_tx_dest[g*NODE_W +: NODE_W], s_tx_eop[g], s_tx_data[g*DATA_W +: DATA_W]};
-
       // receive lane: a presented cell is held until taken
       a_rx_hold: assert property (@(posedge clk) disable iff (!rst_n)
-          m_rx_valid[g] && !m_rx_ready[g] |=> m_rx_valid[g] && $stable(rx_cell));
+          m_rx_valid[g] && !m_rx_ready[g] |=> m_rx_valid[g] &&
+          $stable({m_rx_src[g*NODE_W +: NODE_W], m_rx_eop[g], m_rx_data[g*DATA_W +: DATA_W]}));
 
       // transmit lane: the testbench holds a presented cell
       a_tx_hold: assert property (@(posedge clk) disable iff (!rst_n)
-          s_tx_valid[g] && !s_tx_ready[g] |=> s_tx_valid[g] && $stable(tx_cell));
+          s_tx_valid[g] && !s_tx_ready[g] |=> s_tx_valid[g] &&
+          $stable({s_tx_dest[g*NODE_W +: NODE_W], s_tx_eop[g], s_tx_data[g*DATA_W +: DATA_W]}));
     end
 
     for (g = 0; g < NUM_LINKS; g = g + 1) begin : g_link
-      wire [LINK_W-1:0] out_word = m_link_word[g*LINK_W +: LINK_W];
-      wire [LINK_W-1:0] in_word  = s_link_word[g*LINK_W +: LINK_W];
-      wire [1:0]        out_type = out_word[1:0];
-      wire [NODE_W-1:0] out_src  = out_word[2 +: NODE_W];
-      wire [NODE_W-1:0] out_dst  = out_word[2 + NODE_W +: NODE_W];
+      // Fields are read from the ports inside each property, so that every
+      // simulator samples them at the clock edge like the ports themselves
 
       // link transmit: held until ready, unless the link stopped being usable
-      wire usable = link_up[g] && cfg_link_enable[g];
-
       a_link_hold: assert property (@(posedge clk) disable iff (!rst_n)
-          m_link_valid[g] && !m_link_ready[g] && usable && $past(usable) |=>
-          m_link_valid[g] && $stable(out_word) || !usable || !$past(usable, 2));
+          m_link_valid[g] && !m_link_ready[g] && (link_up[g] && cfg_link_enable[g]) && $past(link_up[g] && cfg_link_enable[g]) |=>
+          m_link_valid[g] && $stable(m_link_word[g*LINK_W +: LINK_W]) || !(link_up[g] && cfg_link_enable[g]) || !$past(link_up[g] && cfg_link_enable[g], 2));
 
       // a link that has not been usable for two cycles gets no new word
       a_link_down_idle: assert property (@(posedge clk) disable iff (!rst_n)
-          !usable && !$past(usable) && !$past(usable, 2) |-> !m_link_valid[g]);
+          !(link_up[g] && cfg_link_enable[g]) && !$past(link_up[g] && cfg_link_enable[g]) && !$past(link_up[g] && cfg_link_enable[g], 2) |-> !m_link_valid[g]);
 
       // every word sent is a message of this node to another node
       a_link_word: assert property (@(posedge clk) disable iff (!rst_n)
-          m_link_valid[g] |-> out_type != `ICK_FAB_TYPE_NONE && out_src == cfg_node_id && out_dst != cfg_node_id);
+          m_link_valid[g] |-> m_link_word[g*LINK_W +: 2] != `ICK_FAB_TYPE_NONE && m_link_word[g*LINK_W + 2 +: NODE_W] == cfg_node_id && m_link_word[g*LINK_W + 2 + NODE_W +: NODE_W] != cfg_node_id);
 
       // a node that is not active originates nothing
       a_link_inactive: assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,7 +99,7 @@ module ick_fab_checker #(
 
       // link receive: the fabric model holds a presented word
       a_in_hold: assert property (@(posedge clk) disable iff (!rst_n)
-          s_link_valid[g] && !s_link_ready[g] |=> s_link_valid[g] && $stable(in_word) && $stable(s_link_error[g]));
+          s_link_valid[g] && !s_link_ready[g] |=> s_link_valid[g] && $stable(s_link_word[g*LINK_W +: LINK_W]) && $stable(s_link_error[g]));
     end
   endgenerate
 

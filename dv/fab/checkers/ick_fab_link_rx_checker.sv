@@ -29,6 +29,12 @@ module ick_fab_link_rx_checker #(
     input logic [             NUM_LINKS-1:0] link_header_error
 );
 
+  // State is random in a run from a random start until the first reset
+  // reaches the unit, so the checks wait for it
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam FIFO_DEPTH = 4;
 
   // ===========================================================================
@@ -41,7 +47,7 @@ module ick_fab_link_rx_checker #(
     for (link = 0; link < NUM_LINKS; link = link + 1) begin : g_link
       integer count_reg;
 
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           s_link_valid[link] && !s_link_ready[link] |=>
           s_link_valid[link] && $stable(
           {s_link_word[link*LINK_W+:LINK_W], s_link_error[link]}
@@ -54,32 +60,32 @@ module ick_fab_link_rx_checker #(
         else count_reg <= count_reg + store[link] - pop[link];
       end
 
-      assert property (@(posedge clk) disable iff (!rst_n) count_reg <= FIFO_DEPTH)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count_reg <= FIFO_DEPTH)
       else $error("link %0d FIFO holds %0d words", link, count_reg);
 
-      assert property (@(posedge clk) disable iff (!rst_n) head_valid[link] == (count_reg != 0))
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_valid[link] == (count_reg != 0))
       else $error("link %0d head valid differs from the occupancy", link);
 
       // Ready comes up one cycle after reset
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
           rst_n
       ) |-> s_link_ready[link] == (count_reg < FIFO_DEPTH))
       else $error("link %0d ready differs from its free space", link);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           store[link] |-> s_link_valid[link] && s_link_ready[link] && node_active &&
           !s_link_error[link])
       else $error("link %0d stored a word that was not taken or had a check error", link);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           s_link_valid[link] && s_link_ready[link] |=> link_received[link])
       else $error("link %0d word taken but not counted", link);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           !(s_link_valid[link] && s_link_ready[link]) |=> !link_received[link])
       else $error("link %0d counted a word that was not taken", link);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           (link_check_error[link] || link_header_error[link]) |-> link_received[link] &&
           !(link_check_error[link] && link_header_error[link]))
       else $error("link %0d drop counts inconsistent", link);
@@ -89,31 +95,31 @@ module ick_fab_link_rx_checker #(
   // ===========================================================================
   // Picks
   // ===========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (pop & ~head_valid) == '0)
   else $error("pop from empty link FIFOs %b", pop & ~head_valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !node_active |-> (pop == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !node_active |-> (pop == '0))
   else $error("word passed on while the node is not active");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(pop) <= 2 * `ICK_FAB_LANES)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(pop) <= 2 * `ICK_FAB_LANES)
   else $error("more than four words picked in one cycle");
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (arrival_valid != '0) && !arrival_ready |=> $stable(
       {arrival_valid, arrival_src, arrival_seq, arrival_eop, arrival_data}
   ))
   else $error("arrival withdrawn or changed before arrival_ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) arrival_valid[1] |-> arrival_valid[0])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) arrival_valid[1] |-> arrival_valid[0])
   else $error("arrival lane 1 used while lane 0 is idle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) credit_in_valid[1] |-> credit_in_valid[0])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) credit_in_valid[1] |-> credit_in_valid[0])
   else $error("credit lane 1 used while lane 0 is idle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(
       credit_in_valid
   ) + status_in_valid <= 2)
   else $error("more than two control messages in one cycle");

@@ -55,13 +55,13 @@ module ick_fab_registers_checker #(
   // APB4 completion
   // ---------------------------------------------------------------------------
   property p_pready_in_access;
-    @(posedge pclk) disable iff (!presetn) pready |-> psel && penable;
+    @(posedge pclk) disable iff (!presetn || !apb_reset_seen) pready |-> psel && penable;
   endproperty
   a_pready_in_access :
   assert property (p_pready_in_access);
 
   property p_pready_one_cycle;
-    @(posedge pclk) disable iff (!presetn) pready |=> !pready;
+    @(posedge pclk) disable iff (!presetn || !apb_reset_seen) pready |=> !pready;
   endproperty
   a_pready_one_cycle :
   assert property (p_pready_one_cycle);
@@ -82,7 +82,7 @@ module ick_fab_registers_checker #(
   // Crossing handshake
   // ---------------------------------------------------------------------------
   property p_request_stable;
-    @(posedge pclk) disable iff (!presetn) req && $past(
+    @(posedge pclk) disable iff (!presetn || !apb_reset_seen) req && $past(
         req
     ) |-> $stable(
         request
@@ -92,7 +92,7 @@ module ick_fab_registers_checker #(
   assert property (p_request_stable);
 
   property p_request_rises_idle;
-    @(posedge pclk) disable iff (!presetn) $rose(
+    @(posedge pclk) disable iff (!presetn || !apb_reset_seen) $rose(
         req
     ) |-> $past(
         !active_sync
@@ -102,7 +102,7 @@ module ick_fab_registers_checker #(
   assert property (p_request_rises_idle);
 
   property p_request_falls_after_ack;
-    @(posedge pclk) disable iff (!presetn) $fell(
+    @(posedge pclk) disable iff (!presetn || !apb_reset_seen) $fell(
         req
     ) |-> $past(
         ack_sync, 2
@@ -139,19 +139,19 @@ module ick_fab_registers_checker #(
   // Core access pipeline
   // ---------------------------------------------------------------------------
   property p_one_access_at_a_time;
-    @(posedge clk) disable iff (!rst_n) access_valid |=> !access_valid ##1 !access_valid;
+    @(posedge clk) disable iff (!rst_n || !core_reset_seen) access_valid |=> !access_valid ##1 !access_valid;
   endproperty
   a_one_access_at_a_time :
   assert property (p_one_access_at_a_time);
 
   property p_response_in_two;
-    @(posedge clk) disable iff (!rst_n) access_valid |-> ##2 response_valid;
+    @(posedge clk) disable iff (!rst_n || !core_reset_seen) access_valid |-> ##2 response_valid;
   endproperty
   a_response_in_two :
   assert property (p_response_in_two);
 
   property p_access_while_active;
-    @(posedge clk) disable iff (!rst_n) access_valid |-> active && !ack;
+    @(posedge clk) disable iff (!rst_n || !core_reset_seen) access_valid |-> active && !ack;
   endproperty
   a_access_while_active :
   assert property (p_access_while_active);
@@ -160,31 +160,31 @@ module ick_fab_registers_checker #(
   // Configuration
   // ---------------------------------------------------------------------------
   property p_quantum_rule;
-    @(posedge clk) disable iff (!rst_n) quantum >= 8'd4;
+    @(posedge clk) disable iff (!rst_n || !core_reset_seen) quantum >= 8'd4;
   endproperty
   a_quantum_rule :
   assert property (p_quantum_rule);
 
   property p_rate_rule;
-    @(posedge clk) disable iff (!rst_n) rate <= 10'd512;
+    @(posedge clk) disable iff (!rst_n || !core_reset_seen) rate <= 10'd512;
   endproperty
   a_rate_rule :
   assert property (p_rate_rule);
 
   property p_refresh_rule;
-    @(posedge clk) disable iff (!rst_n) refresh_period >= 16'd64;
+    @(posedge clk) disable iff (!rst_n || !core_reset_seen) refresh_period >= 16'd64;
   endproperty
   a_refresh_rule :
   assert property (p_refresh_rule);
 
   property p_status_step_rule;
-    @(posedge clk) disable iff (!rst_n) status_step != 16'd0;
+    @(posedge clk) disable iff (!rst_n || !core_reset_seen) status_step != 16'd0;
   endproperty
   a_status_step_rule :
   assert property (p_status_step_rule);
 
   property p_node_id_locked;
-    @(posedge clk) disable iff (!rst_n) core_started && $past(
+    @(posedge clk) disable iff (!rst_n || !core_reset_seen) core_started && $past(
         rst_n
     ) && !$stable(
         node_id
@@ -196,7 +196,7 @@ module ick_fab_registers_checker #(
   assert property (p_node_id_locked);
 
   property p_config_only_by_write;
-    @(posedge clk) disable iff (!rst_n) core_started && $past(
+    @(posedge clk) disable iff (!rst_n || !core_reset_seen) core_started && $past(
         rst_n
     ) && !$stable(
         config_bus
@@ -214,7 +214,7 @@ module ick_fab_registers_checker #(
   generate
     for (flag = 0; flag < 3; flag = flag + 1) begin : g_flag
       property p_flag_held;
-        @(posedge clk) disable iff (!rst_n) core_started && $past(
+        @(posedge clk) disable iff (!rst_n || !core_reset_seen) core_started && $past(
             rst_n
         ) && $fell(
             error_flags[flag]

@@ -36,6 +36,12 @@ module ick_fab_reorder_checker #(
     input logic [              NODE_W-1:0]    skip_cand
 );
 
+  // State is random in a run from a random start until the first reset
+  // reaches the unit, so the checks wait for it
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam int L = `ICK_FAB_LANES;
   localparam int SEQ_W = COUNT_W;
 
@@ -45,28 +51,28 @@ module ick_fab_reorder_checker #(
   genvar lane;
   generate
     for (lane = 0; lane < L; lane = lane + 1) begin : g_lane
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           (m_rx_valid[lane] && !m_rx_ready[lane]) |=> m_rx_valid[lane]
           && $stable(m_rx_src[lane*NODE_W+:NODE_W]) && $stable(m_rx_eop[lane])
           && $stable(m_rx_data[lane*DATA_W+:DATA_W]))
       else $error("receive lane %0d dropped or changed a cell before its handshake", lane);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           (m_rx_valid[lane] && m_rx_ready[lane]) |=> release_valid[lane])
       else $error("receive lane %0d handshake without a release event", lane);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           release_valid[lane] |-> $past(m_rx_valid[lane] && m_rx_ready[lane]))
       else $error("release event on lane %0d without a handshake", lane);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           take[lane] |=> (drop_valid[lane] != $past(store[lane])))
       else $error("arrival on lane %0d neither stored nor dropped exactly once", lane);
     end
   endgenerate
 
   // The consumer takes lane 1 only together with lane 0 or after it
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (m_rx_valid[0] && m_rx_ready[1]) |-> m_rx_ready[0])
   else $error("consumer took lane 1 ahead of lane 0");
 
@@ -84,46 +90,46 @@ module ick_fab_reorder_checker #(
   generate
     genvar source;
     for (source = 0; source < NUM_NODES; source = source + 1) begin : g_source
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           stored_reg[source*OCC_W+:OCC_W] == $countones(occ_reg[source*WINDOW+:WINDOW]))
       else $error("source %0d: stored count differs from its map", source);
     end
   endgenerate
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pick1 |-> occ_reg[{src1, expected_reg[src1*SEQ_W+:WINDOW_W]}])
   else $error("release of a head that is not stored");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (pick1 && pair1) |-> occ_reg[{src1, expected_reg[src1*SEQ_W+:WINDOW_W] + 1'b1}])
   else $error("release of a second cell that is not stored");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pick2 |-> occ_reg[{src2, expected_reg[src2*SEQ_W+:WINDOW_W]}] && (src2 != src1))
   else $error("second release not stored or of the first source");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       skip_go |-> !occ_reg[{skip_cand, expected_reg[skip_cand*SEQ_W+:WINDOW_W]}])
   else $error("skip of a stored head");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       skip_go |-> !(pick1 && (src1 == skip_cand)) && !(pick2 && (src2 == skip_cand)))
   else $error("release and skip of one source in one cycle");
 
   // ===========================================================================
   // Slot RAM reads
   // ===========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (pick_reg_valid == 2'b11) |->
       (pick_reg_seq[0+:`ICK_FAB_BANK_W] != pick_reg_seq[SEQ_W+:`ICK_FAB_BANK_W]))
   else $error("two reads of one bank in one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (pick_reg_valid == 2'b11 && pick_reg_src[0+:NODE_W] == pick_reg_src[NODE_W+:NODE_W]) |->
       (pick_reg_seq[SEQ_W+:SEQ_W] == pick_reg_seq[0+:SEQ_W] + 1'b1))
   else $error("two releases of one source not consecutive");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pick_reg_valid[1] |-> pick_reg_valid[0])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pick_reg_valid[1] |-> pick_reg_valid[0])
   else $error("second release without a first");
 
 endmodule
@@ -141,10 +147,16 @@ module ick_fab_reorder_bank_checker #(
     input logic [        1:0] push
 );
 
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count_reg) <= STASH_DEPTH)
+  // State is random in a run from a random start until the first reset
+  // reaches the unit, so the checks wait for it
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(count_reg) <= STASH_DEPTH)
   else $error("stash overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       int'(count_reg) - int'(count_reg != 0) + $countones(push) <= STASH_DEPTH)
   else $error("push into a full stash");
 
