@@ -134,8 +134,18 @@ pnr:
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
+# Each block is measured on its own rtl/ files. The fabric interface is
+# measured over its top-level tests, which reach every unit, except the
+# four-block system runs, which the coverage simulator does not pass (see the
+# fabric verification plan).
+FAB_COVERAGE_TESTS = $(shell tools/run_tests --list 'dv/fab/tb/*' | grep -v '^xfail' | \
+                       awk '$$3 !~ /^fab_system/ { print $$1 "/" $$3 }' | sort -u)
+
 coverage:
-	@tools/coverage $(TESTS)
+	@echo "coverage: traffic manager"
+	@COVERAGE_OUT=build/coverage/tm DV_DIRS="dv/tb dv/unit" tools/coverage $(TESTS)
+	@echo "coverage: fabric interface"
+	@COVERAGE_OUT=build/coverage/fab DV_DIRS="dv/fab/tb" tools/coverage $(or $(TESTS),$(FAB_COVERAGE_TESTS))
 
 # -----------------------------------------------------------------------------
 # Formal proofs
@@ -143,7 +153,10 @@ coverage:
 # Every task of every proof file runs on its own, JOBS at a time, and any
 # result other than PASS fails the target.
 formal:
-	@formal/run formal formal
+	@status=0; \
+	formal/run formal formal || status=1; \
+	formal/run formal/fab formal-fab || status=1; \
+	exit $$status
 
 # Proofs too long for every landing, run for a release.
 formal-long:
