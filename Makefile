@@ -165,8 +165,12 @@ formal-long:
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
+# Both blocks run, and either one failing fails the target.
 mutants:
-	@dv/mutants/run
+	@status=0; \
+	dv/mutants/run --block tm || status=1; \
+	dv/mutants/run --block fab || status=1; \
+	exit $$status
 
 clean:
 	rm -rf build
