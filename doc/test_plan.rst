@@ -632,3 +632,79 @@ order is proved without a bound at 8 descriptors per pool. The dequeue
 bound of the interface specification (30 cycles, section 10.3) holds only
 at two ports with one class each, so the proof and the top-level runs at
 that size set it, and the other runs leave it off.
+
+8. Fabric interface planted faults
+==================================
+
+The fabric interface has its own table of planted faults,
+``dv/mutants/fab_mutants.tsv``, with row ids from f01. The rows are drawn and
+run by the scripts of section 6 with ``--block fab``, and each mutant tree is
+placed under ``build/mutants/fab/``. Lines are drawn from
+``rtl/fab/ick_fab_*.v`` with the same filter, random source and fault
+operators as the traffic manager. A file belongs to the unit named by its
+stem after ``ick_fab_``, so the split file ``ick_fab_registers_counters.v``
+belongs to ``registers``.
+
+8.1 Shares
+----------
+
+The 30 rows are shared among the units as listed below, with half of each
+share in control logic. A share is drawn with ``dv/mutants/draw --block fab
+--unit NAME COUNT`` once the unit and its passing unit tests are in the tree,
+and the unit is then added to ``dv/mutants/fab_units_in_ci.txt``.
+
+.. table:: Fabric rows by unit
+
+   ============  ====  =======  ========
+   Unit          Rows  Control  Datapath
+   ============  ====  =======  ========
+   registers     4     2        2
+   link_tx       4     2        2
+   link_rx       4     2        2
+   tx_flow       6     3        3
+   reorder       6     3        3
+   credit_sched  6     3        3
+   ============  ====  =======  ========
+
+8.2 Running
+-----------
+
+A new row names every test of its unit. It is run once with that list and
+then narrowed to one test that fails on it, so that each fabric mutant runs
+in a few seconds. A fabric test still running after 120 s is stopped and
+counted as a time-out, which fails the run and is never a catch. A stop by
+the cycle watchdog or by the APB wait limit of the unit testbench is a
+failure of the test and counts as a catch. ``make mutants`` runs the rows of
+the listed units of both blocks and fails if either block fails. At most two
+fabric rows may be waived.
+
+A row that no test can catch is proved equivalent by ``dv/mutants/prove
+--block fab`` with EQY. The module is built at 4 nodes and a window of 16,
+with the fabric include folder and the RAM and synchronizer wrappers as
+black boxes, and its cones are proved as one partition. A fault in a reset
+value or a state update cannot be matched register for register, so the test
+column may name the registers that the proof leaves unmatched
+(``equivalent:MODULE:REG,REG``). The proof then runs through those registers
+from reset.
+
+8.3 Results
+-----------
+
+The outcome of each fabric row is listed below, as measured by ``make
+mutants``.
+
+.. table:: Fabric planted faults
+
+   ===  =========  ===========  ===================================  ==========
+   Row  Unit       Fault        Caught by                            Outcome
+   ===  =========  ===========  ===================================  ==========
+   f01  registers  zero_to_one  proof, ``ick_fab_registers_config``  Equivalent
+   f02  registers  or_to_and    ``reset_values``                     Caught
+   f03  registers  and_to_or    ``unmapped``                         Caught
+   f04  registers  lane_0_to_1  ``access_types``                     Caught
+   ===  =========  ===========  ===================================  ==========
+
+Row f01 sets ``decode_hit_reg`` in reset. Every use of the register is
+qualified by ``decode_valid_reg``, which is cleared in reset and set only at
+the edge that loads ``decode_hit_reg`` from an access, so the reset value is
+never read. The proof leaves both registers unmatched.
