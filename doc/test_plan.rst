@@ -655,16 +655,16 @@ and the unit is then added to ``dv/mutants/fab_units_in_ci.txt``.
 
 .. table:: Fabric rows by unit
 
-   ============  ====  =======  ========
-   Unit          Rows  Control  Datapath
-   ============  ====  =======  ========
-   registers     4     2        2
-   link_tx       4     2        2
-   link_rx       4     2        2
-   tx_flow       6     3        3
+   ============  ====  =======  ========  =========
+   Unit          Rows  Control  Datapath  Ids
+   ============  ====  =======  ========  =========
+   registers     4     2        2         f01-f04
+   link_tx       4     2        2         f05-f08
+   link_rx       4     2        2         f09-f12
+   tx_flow       6     3        3         f13-f18
    reorder       6     3        3
    credit_sched  6     3        3
-   ============  ====  =======  ========
+   ============  ====  =======  ========  =========
 
 8.2 Running
 -----------
@@ -673,38 +673,60 @@ A new row names every test of its unit. It is run once with that list and
 then narrowed to one test that fails on it, so that each fabric mutant runs
 in a few seconds. A fabric test still running after 120 s is stopped and
 counted as a time-out, which fails the run and is never a catch. A stop by
-the cycle watchdog or by the APB wait limit of the unit testbench is a
-failure of the test and counts as a catch. ``make mutants`` runs the rows of
-the listed units of both blocks and fails if either block fails. At most two
-fabric rows may be waived.
+the cycle watchdog or a wait limit of the unit testbench is a failure of the
+test and counts as a catch. ``make mutants`` runs the rows of the listed
+units of both blocks and fails if either block fails. At most two fabric rows
+may be waived.
 
 A row that no test can catch is proved equivalent by ``dv/mutants/prove
 --block fab`` with EQY. The module is built at 4 nodes and a window of 16,
 with the fabric include folder and the RAM and synchronizer wrappers as
-black boxes, and its cones are proved as one partition. A fault in a reset
-value or a state update cannot be matched register for register, so the test
-column may name the registers that the proof leaves unmatched
-(``equivalent:MODULE:REG,REG``). The proof then runs through those registers
-from reset.
+black boxes, and its cones are proved as one partition, first by Yosys's
+temporal induction and then by SBY. A fault in a reset value cannot be
+matched register for register, and a fault in a named internal net cannot be
+matched at that net. The test column then names the signals that the proof
+leaves unmatched (``equivalent:MODULE:SIGNAL,SIGNAL``), so that the proof
+runs through them to the next matched point.
 
 8.3 Results
 -----------
 
 The outcome of each fabric row is listed below, as measured by ``make
-mutants``.
+mutants``. A test named in the table runs every seed of that name in the
+unit's list.
 
 .. table:: Fabric planted faults
 
-   ===  =========  ===========  ===================================  ==========
-   Row  Unit       Fault        Caught by                            Outcome
-   ===  =========  ===========  ===================================  ==========
-   f01  registers  zero_to_one  proof, ``ick_fab_registers_config``  Equivalent
-   f02  registers  or_to_and    ``reset_values``                     Caught
-   f03  registers  and_to_or    ``unmapped``                         Caught
-   f04  registers  lane_0_to_1  ``access_types``                     Caught
-   ===  =========  ===========  ===================================  ==========
+   ===  ============  ===========  ================================  ==========
+   Row  Unit          Fault        Caught by                         Outcome
+   ===  ============  ===========  ================================  ==========
+   f01  registers     zero_to_one  proof, ick_fab_registers_config   Equivalent
+   f02  registers     or_to_and    ``reset_values``                  Caught
+   f03  registers     and_to_or    ``unmapped``                      Caught
+   f04  registers     lane_0_to_1  ``access_types``                  Caught
+   f05  link_tx       and_to_or    ``smoke``                         Caught
+   f06  link_tx       invert_if    ``link_down``                     Caught
+   f07  link_tx       zero_to_one  ``smoke``                         Caught
+   f08  link_tx       sub_to_add   ``smoke``                         Caught
+   f09  link_rx       and_to_or    ``smoke``                         Caught
+   f10  link_rx       zero_to_one  ``smoke``                         Caught
+   f11  link_rx       or_to_and    ``smoke``                         Caught
+   f12  link_rx       band_to_bor  ``smoke``                         Caught
+   f13  tx_flow       band_to_bor  ``smoke``                         Caught
+   f14  tx_flow       or_to_and    ``smoke``                         Caught
+   f15  tx_flow       and_to_or    ``smoke``                         Caught
+   f16  tx_flow       zero_to_one  proof, ick_fab_tx_flow_state      Equivalent
+   f17  tx_flow       zero_to_one  ``smoke``                         Caught
+   f18  tx_flow       one_to_zero  ``smoke``                         Caught
+   ===  ============  ===========  ================================  ==========
 
 Row f01 sets ``decode_hit_reg`` in reset. Every use of the register is
 qualified by ``decode_valid_reg``, which is cleared in reset and set only at
 the edge that loads ``decode_hit_reg`` from an access, so the reset value is
 never read. The proof leaves both registers unmatched.
+
+Row f16 compares the credit advance ``ahead`` with all ones instead of zero.
+All ones is above half the sequence range, so the fault only lets a CREDIT
+whose limit equals the flow's limit count as a raise, and the raise then
+loads the limit the flow already has. The proof leaves ``raises`` and each
+flow's ``raise`` unmatched.
