@@ -8,6 +8,8 @@ rtl/fab/ick_fab_link_rx.v
 rtl/fab/ick_fab_tx_flow_state.v
 rtl/fab/ick_fab_tx_flow_status.v
 rtl/fab/ick_fab_tx_flow.v
+rtl/fab/ick_fab_reorder_bank.v
+rtl/fab/ick_fab_reorder_out.v
 rtl/fab/ick_fab_reorder.v
 rtl/fab/ick_fab_credit_sched.v
 rtl/fab/ick_fab_registers_counter.v
