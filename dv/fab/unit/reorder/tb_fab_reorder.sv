@@ -698,6 +698,24 @@ module tb_fab_reorder #(
     idle(3 * timeout);
   endtask
 
+  // Losses of every source but the last, timed while the last is flushed in
+  // every cycle. A flush holds back the skip of its own source only.
+  task automatic run_skip_beside_flush();
+    int other = active_sources - 1;
+    check_timing_upper = 1'b1;
+    retire(other);
+    for (int source = 0; source < other; source++) begin
+      int lost = next_send[source];
+      fate[source][lost] = SENT;
+      payload[source][lost] = make_payload(source, lost);
+      eop_of[source][lost] = 1'b0;
+      next_send[source] = lost + 1;
+      inject(source, lost + 1, 0);
+    end
+    repeat (3 * timeout) flush(other);
+    idle(3 * timeout);
+  endtask
+
   // One loss followed by cells that arrive late but within the fabric delay:
   // only the lost cell may be skipped
   task automatic run_late_after_loss();
@@ -847,7 +865,7 @@ module tb_fab_reorder #(
         run_cycles = 3000;
       end
       "wrap", "same_bank", "head_collisions", "skip_collisions", "flush", "loss_timing",
-          "late_after_loss", "out_of_window": ;
+          "late_after_loss", "out_of_window", "skip_beside_flush": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("TIMEOUT=%d", timeout));
@@ -885,6 +903,7 @@ module tb_fab_reorder #(
       "flush_meetings": run_flush_meetings();
       "flow_down": run_flow_down();
       "loss_timing": run_loss_timing();
+      "skip_beside_flush": run_skip_beside_flush();
       "late_after_loss": run_late_after_loss();
       "out_of_window": run_out_of_window();
       "reset_mid": run_reset_mid();
