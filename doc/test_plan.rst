@@ -662,7 +662,7 @@ and the unit is then added to ``dv/mutants/fab_units_in_ci.txt``.
    link_tx       4     2        2         f05-f08
    link_rx       4     2        2         f09-f12
    tx_flow       6     3        3         f13-f18
-   reorder       6     3        3
+   reorder       6     3        3         f19-f24
    credit_sched  6     3        3
    ============  ====  =======  ========  =========
 
@@ -679,14 +679,17 @@ units of both blocks and fails if either block fails. At most two fabric rows
 may be waived.
 
 A row that no test can catch is proved equivalent by ``dv/mutants/prove
---block fab`` with EQY. The module is built at 4 nodes and a window of 16,
-with the fabric include folder and the RAM and synchronizer wrappers as
-black boxes, and its cones are proved as one partition, first by Yosys's
-temporal induction and then by SBY. A fault in a reset value cannot be
-matched register for register, and a fault in a named internal net cannot be
-matched at that net. The test column then names the signals that the proof
-leaves unmatched (``equivalent:MODULE:SIGNAL,SIGNAL``), so that the proof
-runs through them to the next matched point.
+--block fab`` with EQY. The module is built at 4 nodes, a window of 16 and
+8-bit data, with the fabric include folder and the RAM and synchronizer
+wrappers as black boxes. Its cones are proved as one partition, first by
+Yosys's temporal induction, then by SBY to depth 2 and last by PDR. The
+partitioner crashes when it merges the reorder unit, which holds the slot
+RAMs, so such a proof is run again on EQY's own partitions and takes close
+to a minute. A fault in a reset value cannot be matched register for
+register, and a fault in a named internal net cannot be matched at that net.
+The test column then names the signals that the proof leaves unmatched
+(``equivalent:MODULE:SIGNAL,SIGNAL``), so that the proof runs through them
+to the next matched point.
 
 8.3 Results
 -----------
@@ -718,6 +721,12 @@ unit's list.
    f16  tx_flow       zero_to_one  proof, ick_fab_tx_flow_state      Equivalent
    f17  tx_flow       zero_to_one  ``smoke``                         Caught
    f18  tx_flow       one_to_zero  ``smoke``                         Caught
+   f19  reorder       eq_to_ne     ``skip_beside_flush``             Caught
+   f20  reorder       sub_to_add   proof, ick_fab_reorder            Equivalent
+   f21  reorder       zero_to_one  ``reset_mid``                     Caught
+   f22  reorder       zero_to_one  none                              Waived
+   f23  reorder       one_to_zero  ``smoke``                         Caught
+   f24  reorder       zero_to_one  proof, ick_fab_reorder_out        Equivalent
    ===  ============  ===========  ================================  ==========
 
 Row f01 sets ``decode_hit_reg`` in reset. Every use of the register is
@@ -730,3 +739,22 @@ All ones is above half the sequence range, so the fault only lets a CREDIT
 whose limit equals the flow's limit count as a raise, and the raise then
 loads the limit the flow already has. The proof leaves ``raises`` and each
 flow's ``raise`` unmatched.
+
+Row f19 lets a flush of one source hold back the skip of every other source.
+The reorder test ``skip_beside_flush`` was added for it. It loses one cell of
+each source but the last and flushes the last source in every cycle for
+three loss timeouts, and every skip must still come within twice the loss
+timeout and 8 cycles of the loss becoming known.
+
+Row f20 widens a zero padding in the room check of the output queue. The sum
+is compared with the 32-bit depth, so it is formed at 32 bits either way.
+
+Row f24 sets the pair flags of the output queue in reset. A flag is read only
+for an entry that has been pushed, and every push writes it. The proof leaves
+``second_reg`` and ``head_second`` unmatched and needs PDR.
+
+Row f22 is waived. The fault sets a fifth head bit, which is read only after
+a cycle in which one source both released two cells and was skipped. A skip
+needs the head cell to be absent and a release needs it present, so that
+cycle does not occur, but the invariant spans the whole unit and was not
+proved.
