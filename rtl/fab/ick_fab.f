@@ -11,6 +11,7 @@ rtl/fab/ick_fab_tx_flow.v
 rtl/fab/ick_fab_reorder_bank.v
 rtl/fab/ick_fab_reorder_out.v
 rtl/fab/ick_fab_reorder.v
+rtl/fab/ick_fab_credit_sched_pick.v
 rtl/fab/ick_fab_credit_sched.v
 rtl/fab/ick_fab_registers_counter.v
 rtl/fab/ick_fab_registers_counters.v
