@@ -663,7 +663,7 @@ and the unit is then added to ``dv/mutants/fab_units_in_ci.txt``.
    link_rx       4     2        2         f09-f12
    tx_flow       6     3        3         f13-f18
    reorder       6     3        3         f19-f24
-   credit_sched  6     3        3
+   credit_sched  6     3        3         f25-f30
    ============  ====  =======  ========  =========
 
 8.2 Running
@@ -683,9 +683,9 @@ A row that no test can catch is proved equivalent by ``dv/mutants/prove
 8-bit data, with the fabric include folder and the RAM and synchronizer
 wrappers as black boxes. Its cones are proved as one partition, first by
 Yosys's temporal induction, then by SBY to depth 2 and last by PDR. The
-partitioner crashes when it merges the reorder unit, which holds the slot
-RAMs, so such a proof is run again on EQY's own partitions and takes close
-to a minute. A fault in a reset value cannot be matched register for
+partitioner crashes when it merges a module that holds submodules (the
+reorder unit and the credit scheduler), so such a proof is run again on
+EQY's own partitions and takes close to a minute. A fault in a reset value cannot be matched register for
 register, and a fault in a named internal net cannot be matched at that net.
 The test column then names the signals that the proof leaves unmatched
 (``equivalent:MODULE:SIGNAL,SIGNAL``), so that the proof runs through them
@@ -727,6 +727,12 @@ unit's list.
    f22  reorder       zero_to_one  none                              Waived
    f23  reorder       one_to_zero  ``smoke``                         Caught
    f24  reorder       zero_to_one  proof, ick_fab_reorder_out        Equivalent
+   f25  credit_sched  zero_to_one  ``refresh_count``                 Caught
+   f26  credit_sched  or_to_and    ``random``                        Caught
+   f27  credit_sched  eq_to_ne     ``smoke``                         Caught
+   f28  credit_sched  add_to_sub   proof, ick_fab_credit_sched       Equivalent
+   f29  credit_sched  drop_not     ``resync_rate``                   Caught
+   f30  credit_sched  drop_not     ``smoke``                         Caught
    ===  ============  ===========  ================================  ==========
 
 Row f01 sets ``decode_hit_reg`` in reset. Every use of the register is
@@ -752,6 +758,10 @@ is compared with the 32-bit depth, so it is formed at 32 bits either way.
 Row f24 sets the pair flags of the output queue in reset. A flag is read only
 for an entry that has been pushed, and every push writes it. The proof leaves
 ``second_reg`` and ``head_second`` unmatched and needs PDR.
+
+Row f28 narrows the zero padding of the rate in the token sum by two bits.
+The sum is formed at the width of its target, so the rate is extended with
+zeros again.
 
 Row f22 is waived. The fault sets a fifth head bit, which is read only after
 a cycle in which one source both released two cells and was skipped. A skip
