@@ -274,3 +274,146 @@ below, in steady state after the flows are up.
    Back up after a peer reset                  fab_peer_reset              two quiet times plus
                                                                            two refresh periods
    ==========================================  ==========================  ======================
+
+6. Planted faults
+=================
+
+The fabric interface has its own table of planted faults,
+``dv/mutants/fab_mutants.tsv``, with row ids from f01. The rows are drawn and
+run with ``--block fab`` by the scripts that the Ickworth-TM Verification Plan
+describes in its section 6, and each mutant tree is placed under
+``build/mutants/fab/``. Lines are drawn from ``rtl/fab/ick_fab_*.v`` with the
+same filter, random source and fault operators as the traffic manager. A file
+belongs to the unit named by its stem after ``ick_fab_``, so the split file
+``ick_fab_registers_counters.v`` belongs to ``registers``.
+
+6.1 Shares
+----------
+
+The 30 rows are shared among the units as listed below, with half of each
+share in control logic. A share is drawn with ``dv/mutants/draw --block fab
+--unit NAME COUNT`` once the unit and its passing unit tests are in the tree,
+and the unit is then added to ``dv/mutants/fab_units_in_ci.txt``.
+
+.. table:: Fabric rows by unit
+
+   ============  ====  =======  ========  =========
+   Unit          Rows  Control  Datapath  Ids
+   ============  ====  =======  ========  =========
+   registers     4     2        2         f01-f04
+   link_tx       4     2        2         f05-f08
+   link_rx       4     2        2         f09-f12
+   tx_flow       6     3        3         f13-f18
+   reorder       6     3        3         f19-f24
+   credit_sched  6     3        3         f25-f32
+   ============  ====  =======  ========  =========
+
+6.2 Running
+-----------
+
+A new row names every test of its unit. It is run once with that list and
+then narrowed to one test that fails on it, so that each fabric mutant runs
+in a few seconds. A fabric test still running after 120 s is stopped and
+counted as a time-out, which fails the run and is never a catch. A stop by
+the cycle watchdog or a wait limit of the unit testbench is a failure of the
+test and counts as a catch. ``make mutants`` runs the rows of the listed
+units of both blocks and fails if either block fails. At most two fabric rows
+may be waived.
+
+A row that no test can catch is proved equivalent by ``dv/mutants/prove
+--block fab`` with EQY. The module is built at 4 nodes, a window of 16 and
+8-bit data, with the fabric include folder and the RAM and synchronizer
+wrappers as black boxes. Its cones are proved as one partition, first by
+Yosys's temporal induction, then by SBY to depth 2 and last by PDR. The
+partitioner crashes when it merges a module that holds submodules (the reorder
+unit and the credit scheduler), so such a proof is run again on EQY's own
+partitions and takes close to a minute. A fault in a reset value cannot be
+matched register for register, and a fault in a named internal net cannot be
+matched at that net. The test column then names the signals that the proof
+leaves unmatched (``equivalent:MODULE:SIGNAL,SIGNAL``), so that the proof runs
+through them to the next matched point.
+
+6.3 Results
+-----------
+
+The outcome of each fabric row is listed below, as measured by ``make
+mutants``. A test named in the table runs every seed of that name in the
+unit's list. On three jobs the 30 rows take about two and a half minutes.
+A row caught by a test takes under 10 s, and a proof from 25 s to 100 s on a
+loaded machine, the longest being those that fall back to EQY's own
+partitions.
+
+.. table:: Fabric planted faults
+
+   ===  ============  ===========  ================================  ==========
+   Row  Unit          Fault        Caught by                         Outcome
+   ===  ============  ===========  ================================  ==========
+   f01  registers     zero_to_one  proof, ick_fab_registers_config   Equivalent
+   f02  registers     or_to_and    ``reset_values``                  Caught
+   f03  registers     and_to_or    ``unmapped``                      Caught
+   f04  registers     lane_0_to_1  ``access_types``                  Caught
+   f05  link_tx       and_to_or    ``smoke``                         Caught
+   f06  link_tx       invert_if    ``link_down``                     Caught
+   f07  link_tx       zero_to_one  ``smoke``                         Caught
+   f08  link_tx       sub_to_add   ``smoke``                         Caught
+   f09  link_rx       and_to_or    ``smoke``                         Caught
+   f10  link_rx       zero_to_one  ``smoke``                         Caught
+   f11  link_rx       or_to_and    ``smoke``                         Caught
+   f12  link_rx       band_to_bor  ``smoke``                         Caught
+   f13  tx_flow       band_to_bor  ``smoke``                         Caught
+   f14  tx_flow       or_to_and    ``smoke``                         Caught
+   f15  tx_flow       and_to_or    ``smoke``                         Caught
+   f16  tx_flow       zero_to_one  proof, ick_fab_tx_flow_state      Equivalent
+   f17  tx_flow       zero_to_one  ``smoke``                         Caught
+   f18  tx_flow       one_to_zero  ``smoke``                         Caught
+   f19  reorder       eq_to_ne     ``skip_beside_flush``             Caught
+   f20  reorder       sub_to_add   proof, ick_fab_reorder            Equivalent
+   f21  reorder       zero_to_one  ``reset_mid``                     Caught
+   f22  reorder       zero_to_one  none                              Waived
+   f23  reorder       one_to_zero  ``smoke``                         Caught
+   f24  reorder       zero_to_one  proof, ick_fab_reorder_out        Equivalent
+   f25  credit_sched  zero_to_one  ``refresh_count``                 Caught
+   f27  credit_sched  eq_to_ne     ``smoke``                         Caught
+   f28  credit_sched  add_to_sub   proof, ick_fab_credit_sched       Equivalent
+   f30  credit_sched  drop_not     ``smoke``                         Caught
+   f31  credit_sched  or_to_and    ``status_reorder``                Caught
+   f32  credit_sched  zero_to_one  ``smoke``                         Caught
+   ===  ============  ===========  ================================  ==========
+
+Rows f26 and f29 of the credit scheduler left the table when a rewrite of
+the unit removed their lines, and rows f31 and f32 were drawn in their
+place.
+
+Row f01 sets ``decode_hit_reg`` in reset. Every use of the register is
+qualified by ``decode_valid_reg``, which is cleared in reset and set only at
+the edge that loads ``decode_hit_reg`` from an access, so the reset value is
+never read. The proof leaves both registers unmatched.
+
+Row f16 compares the credit advance ``ahead`` with all ones instead of zero.
+All ones is above half the sequence range, so the fault only lets a CREDIT
+whose limit equals the flow's limit count as a raise, and the raise then
+loads the limit the flow already has. The proof leaves ``raises`` and each
+flow's ``raise`` unmatched.
+
+Row f19 lets a flush of one source hold back the skip of every other source.
+The reorder test ``skip_beside_flush`` was added for it. It loses one cell of
+each source but the last and flushes the last source in every cycle for
+three loss timeouts, and every skip must still come within twice the loss
+timeout and 8 cycles of the loss becoming known.
+
+Row f20 widens a zero padding in the room check of the output queue. The sum
+is compared with the 32-bit depth, so it is formed at 32 bits either way.
+
+Row f24 sets the pair flags of the output queue in reset. A flag is read only
+for an entry that has been pushed, and every push writes it. The proof leaves
+``second_reg`` and ``head_second`` unmatched and needs PDR.
+
+Row f28 narrows the zero padding of the rate in the token sum by two bits.
+The sum is formed at the width of its target, so the rate is extended with
+zeros again.
+
+Row f22 is waived. The fault sets a fifth head bit, which is read only after
+a cycle in which one source both released two cells and was skipped. A skip
+needs the head cell to be absent and a release needs it present, so that
+cycle does not occur, but the invariant spans the whole unit and was not
+proved.
