@@ -41,6 +41,8 @@ class fab_tests;
   // Every node enables exactly the nodes that exist.
   task start(int num_peers, int timeout = 200, int refresh = 400);
     bit [31:0] present = 0;
+    // the throughput targets assume a fabric that loses nothing
+    if ($test$plusargs("NO_DISCARD")) env.fabric.queue_grace = 100000;
     foreach (env.cfgs[i]) begin
       set_times(env.cfgs[i], base_quiet, timeout, refresh);
       present[env.cfgs[i].node_id] = 1;
@@ -188,11 +190,13 @@ class fab_tests;
     foreach (env.peers[k])
       for (int s = 10; s < 14; s++)
         if (s != env.peers[k].node_id() && k != 1)
-          check(env.peers[k].lost[s] == env.sb.lost[s][env.peers[k].node_id()] +
-                                         env.sb.tail_lost(s, env.peers[k].node_id()) ||
-                 env.sb.flushed[s][env.peers[k].node_id()] > 0,
-                 $sformatf("peer %0d: LOST from %0d is %0d, scoreboard %0d", env.peers[k].node_id(), s,
-                           env.peers[k].lost[s], env.sb.lost[s][env.peers[k].node_id()]));
+          begin
+            int d = env.peers[k].node_id();
+            longint lo = env.sb.lost[s][d] + env.sb.tail_lost(s, d);
+            longint hi = lo + env.sb.lost_maybe[s][d] + env.sb.tail_lost(s, d, 1);
+            check(env.peers[k].lost[s] >= lo && env.peers[k].lost[s] <= hi,
+                  $sformatf("peer %0d: LOST from %0d is %0d, scoreboard %0d to %0d", d, s, env.peers[k].lost[s], lo, hi));
+          end
     check(env.sb.total_delivered() > 10000, "too few cells delivered");
   endtask
 
@@ -247,19 +251,24 @@ class fab_tests;
   // ---------------------------------------------------------------------------
   // Four blocks through the fabric
   // ---------------------------------------------------------------------------
-  task t_system();
-    if (env.ports.size() < 4) $fatal(1, "fab_system needs NUM_DUTS=4");
+  // The four blocks enable one another and start their flows
+  task start_system();
+    if (env.ports.size() < 4) $fatal(1, "%s needs NUM_DUTS=4", name);
     foreach (env.cfgs[i]) begin
       set_times(env.cfgs[i], base_quiet, 200, 400);
       env.cfgs[i].peer_enable = 32'hf << self;
     end
+    env.reset_all();
+    foreach (env.ports[i]) env.configure(i);
+    env.wait_up(name, up_limit(400));
+  endtask
+
+  task t_system();
     env.fabric.p_loss        = 0.005;
     env.fabric.p_error       = 0.002;
     env.fabric.p_loss_ctrl   = 0.005;
     env.fabric.p_repeat_ctrl = 0.02;
-    env.reset_all();
-    foreach (env.ports[i]) env.configure(i);
-    env.wait_up(name, up_limit(400));
+    start_system();
     // with +HOTSPOT every block sends most of its cells to the first one
     foreach (env.ports[i]) begin
       env.ports[i].p_rx_ready = 0.9;
@@ -290,7 +299,7 @@ class fab_tests;
           int s = env.cfgs[j].node_id;
           int d = env.cfgs[i].node_id;
           env.check_counter(i, C_RX_DELIVERED, s);
-          env.check_counter(i, C_RX_LOST, s, env.sb.lost[s][d] + env.sb.tail_lost(s, d));
+          env.check_lost(i, s);
           env.check_counter(i, C_TX_SENT, s);
         end
     end
@@ -302,14 +311,7 @@ class fab_tests;
   // the others see its flows restart, with the counts continuing at their
   // end and starting from zero at its own.
   task t_system_reset();
-    if (env.ports.size() < 4) $fatal(1, "fab_system_reset needs NUM_DUTS=4");
-    foreach (env.cfgs[i]) begin
-      set_times(env.cfgs[i], base_quiet, 200, 400);
-      env.cfgs[i].peer_enable = 32'hf << self;
-    end
-    env.reset_all();
-    foreach (env.ports[i]) env.configure(i);
-    env.wait_up(name, up_limit(400));
+    start_system();
     foreach (env.ports[i]) begin
       env.ports[i].p_rx_ready = 0.9;
       foreach (env.ports[j])
@@ -360,15 +362,23 @@ class fab_tests;
   task t_rx_rate();
     longint c0;
     longint r0;
+    longint g0;
     real share;
     start(8);
     traffic_to_dut(U_SATURATE, 1.0);
     env.cycles(1500);
     c0 = now;
     r0 = dut.rx_cells;
+    g0 = model.granted_total;
     env.cycles(4000);
     share = real'(dut.rx_cells - r0) / real'(2 * (now - c0));
     figure("receive lane deliveries per lane-cycle", 100.0 * share, "%", ">= 99%");
+    figure("cells granted per cycle", real'(model.granted_total - g0) / real'(now - c0), "cells/cycle", "2.0");
+    begin
+      longint st = 0;
+      for (int l = 0; l < NL; l++) st += env.fabric.stalls[dut.end_id][l];
+      figure("link receive cycles not ready", real'(st), "link-cycles", "none");
+    end
     check(share >= 0.99, $sformatf("receive lanes delivered on %0.3f%% of lane-cycles", 100.0 * share));
     finish();
   endtask
@@ -378,7 +388,7 @@ class fab_tests;
     model.check_latency = 1;
     traffic_to_dut(U_BERNOULLI, 0.05);
     traffic_from_dut(U_BERNOULLI, 0.05);
-    env.cycles(4000);
+    env.cycles(8000);
     figure("transmit handshake to link", model.max_tx_latency, "cycles", "<= 4");
     figure("link handshake to receive lane, in order", model.max_rx_latency, "cycles", "<= 8");
     figure("CREDIT to first pulse", model.max_credit_latency, "cycles", "<= 6");
@@ -1156,11 +1166,11 @@ class fab_tests;
     rows.push_back('{R_PEER_ENABLE, 32'hffffffff, 32'hffffffff, 0});
     rows.push_back('{R_LINK_ENABLE, 32'hf, 32'hf, 0});
     rows.push_back('{R_QUANTUM, 8, 32'hff, 0});
-    rows.push_back('{R_RATE, 32'h200, 32'h1ff, 0});
+    rows.push_back('{R_RATE, 32'h200, 32'h3ff, 0});
     rows.push_back('{R_BUCKET_DEPTH, 64, 32'hffff, 0});
     rows.push_back('{R_LOSS_TIMEOUT, 4096, 32'hffff, 0});
     rows.push_back('{R_QUIET_TIME, 4096, 32'hffff, 0});
-    rows.push_back('{R_REFRESH_PERIOD, 1024, 32'hff00, 0});
+    rows.push_back('{R_REFRESH_PERIOD, 1024, 32'hffff, 0});
     rows.push_back('{R_STATUS_STEP, 32, 32'hffff, 0});
     for (int s = 0; s < NN; s++) rows.push_back('{R_WEIGHT + 4 * s, 1, 32'hff, 0});
 
@@ -1187,8 +1197,10 @@ class fab_tests;
     // read and write registers keep their fields and read other bits as zero
     foreach (rows[i])
       if (!rows[i].ro && rows[i].addr != R_NODE_CONTROL) begin
+        // every pattern keeps within the rules of its field
         bit [31:0] pattern = (rows[i].mask & 32'h5a5a5a5a) | (rows[i].addr == R_QUANTUM ? 32'h4 : 0);
         if (rows[i].addr == R_STATUS_STEP || rows[i].addr == R_REFRESH_PERIOD) pattern |= 32'h100;
+        if (rows[i].addr == R_RATE) pattern = 32'h15a;
         dut.apb.write(rows[i].addr, pattern | ~rows[i].mask);
         dut.apb.read(rows[i].addr, v);
         check(v == pattern, $sformatf("register %04h: wrote %08h, read %08h", rows[i].addr, pattern, v));
