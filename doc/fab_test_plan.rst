@@ -361,8 +361,7 @@ may be waived.
 A row that no test can catch is proved equivalent by ``dv/mutants/prove
 --block fab`` with EQY. The module is built at 4 nodes, a window of 16 and
 8-bit data, with the fabric include folder and the RAM and synchronizer
-wrappers as black boxes. The credit scheduler is built at a window of 128,
-because below that its window counts are narrower than a quantum. Its cones are proved as one partition, first by
+wrappers as black boxes. Its cones are proved as one partition, first by
 Yosys's temporal induction, then by SBY to depth 2 and last by PDR. The
 partitioner crashes when it merges a module that holds submodules (the reorder
 unit and the credit scheduler), so such a proof is run again on EQY's own
