@@ -376,10 +376,10 @@ through them to the next matched point.
 
 The outcome of each fabric row is listed below, as measured by ``make
 mutants``. A test named in the table runs every seed of that name in the
-unit's list. On three jobs the 30 rows take about two and a half minutes.
-A row caught by a test takes under 10 s, and a proof from 25 s to 100 s on a
-loaded machine, the longest being those that fall back to EQY's own
-partitions.
+unit's list. On three jobs the 30 rows take 46 s on a lightly loaded machine
+and up to two and a half minutes under heavy load. A row caught by a test
+takes a few seconds, and a proof from 8 s to 34 s (up to 100 s under load),
+the longest being those that fall back to EQY's own partitions.
 
 .. table:: Fabric planted faults
 
