@@ -117,6 +117,7 @@ elab:
 synth:
 	@$(SYNTH_RUN) product
 	@$(SYNTH_RUN) layout
+	@$(SYNTH_RUN) fab
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; exit 2; }
@@ -153,7 +154,10 @@ formal-long:
 # -----------------------------------------------------------------------------
 # The fabric message model passes and each fault copy fails with its property.
 model:
-	@formal/fab/run_models
+	@status=0; \
+	formal/fab/run_models || status=1; \
+	formal/fab/run_pipeline_model || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Mutants
