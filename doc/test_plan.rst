@@ -632,3 +632,21 @@ order is proved without a bound at 8 descriptors per pool. The dequeue
 bound of the interface specification (30 cycles, section 10.3) holds only
 at two ports with one class each, so the proof and the top-level runs at
 that size set it, and the other runs leave it off.
+
+8. Line and branch coverage
+===========================
+
+``make coverage`` builds every testbench of the test lists in Verilator and
+runs the same tests on the same seeds and plusargs, one build per testbench
+and parameter set. Known failures are left out. Only the files of ``rtl/``
+are instrumented for line and branch coverage, and only they are reported.
+The testbenches, bound checkers, reference model and macro model are built
+with coverage off (``syn/coverage_exclusions.vlt``), because their lines are
+not reported, and their assertions and checks run as in ``make test``. No
+line or branch of ``rtl/`` is excluded. The goal is 90% of the lines and 90%
+of the branches of ``rtl/``, merged over every run.
+
+The builds are told apart by their ``-G`` parameters only. A line that sets
+``+define+ICK_USE_MACROS`` therefore runs on the build without macros, and
+the macro branch of the RAM wrapper is covered by no run of this target.
+
