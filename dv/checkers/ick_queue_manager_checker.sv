@@ -109,17 +109,18 @@ module ick_queue_manager_checker #(
   // simulator samples these bits for the assertions rather than copying the
   // whole held array on every edge. The lane bits are kept in an unpacked
   // array because a packed one is folded back into the assertions.
-  wire [4*QUEUE_W-1:0]  lane_queue = {look_1, look_0, look_1, look_0};
-  wire [4*CELL_W-1:0]   lane_low = {last_1[CELL_W-1:0], last_0[CELL_W-1:0],
-                                    app_seq_1[CELL_W-1:0], app_seq_0[CELL_W-1:0]};
   reg                   lane_held [4];
   reg  [NUM_QUEUES-1:0] next_held;
   reg  [  NUM_SUBQ-1:0] head_held;
 
   always_comb begin
     integer entry;
-    for (entry = 0; entry < 4; entry = entry + 1)
-      lane_held[entry] = held[slot(lane_queue[entry*QUEUE_W+:QUEUE_W], lane_low[entry*CELL_W+:CELL_W])];
+    lane_held[0] = held[slot(look_0, app_seq_0[CELL_W-1:0])];
+    lane_held[1] = held[slot(look_1, app_seq_1[CELL_W-1:0])];
+    lane_held[2] = held[slot(look_0, last_0[CELL_W-1:0])];
+    lane_held[3] = held[slot(look_1, last_1[CELL_W-1:0])];
+    next_held    = {NUM_QUEUES{1'b0}};
+    head_held    = {NUM_SUBQ{1'b0}};
     for (entry = 0; entry < NUM_QUEUES; entry = entry + 1)
       next_held[entry] = held[slot(QUEUE_W'(entry), depart_model[entry*SEQ_W+:CELL_W])];
     for (entry = 0; entry < NUM_SUBQ; entry = entry + 1)
