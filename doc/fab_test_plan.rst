@@ -283,35 +283,42 @@ assume. The measured column gives the value of seed 1.
 6. Known failures
 =================
 
-The runs marked ``xfail`` in ``dv/fab/tb/tests.txt`` are listed below with
-their reason.
+No run is marked ``xfail``. Two groups of runs failed when the units were
+first joined, and each was settled by the specification.
 
-.. table:: Known failures
+* The consumer of the testbench drew the two receive lane readies apart,
+  and a lane 1 cell taken alone left before the older cell of its source on
+  lane 0. Section 4.7 of the specification now states the consumer's rule
+  (lane 1 ready only with lane 0 ready while lane 0 is valid), and the
+  consumer draws lane 1 ready only beside lane 0 ready. The runs with
+  ``+RX_LANES_TOGETHER`` keep a consumer that drives one ready for both.
+* At ``WINDOW`` 16 the credit scheduler did not elaborate, and the receive
+  lanes were busy on 95.4% of cycles in ``fab_rx_rate``. The credit
+  scheduler now sizes its counts for every legal window, and the reorder
+  unit's write stash holds 8 entries per bank.
 
-   ==============================  =========  ==============================================================
-   Test                            Seeds      Reason
-   ==============================  =========  ==============================================================
-   fab_random                      1, 2       The block presents two cells of one source on both receive
-   fab_no_window_drop              1          lanes, and a consumer that takes lane 1 alone receives the
-   fab_system                      1, 2       younger cell first. Section 4.7 of the specification refers to
-   fab_system_reset                1          a presentation rule that it does not give. The same tests pass
-                                              with ``+RX_LANES_TOGETHER``, a consumer that raises both
-                                              readies together
-   fab_rx_rate                     1          The receive lanes deliver on 95.4% of cycles while the credit
-                                              scheduler grants 2.0 cells per cycle; the target is 99%
-   fab_random                      3          The block does not elaborate at ``WINDOW`` 16: the credit
-   fab_no_window_drop              2          scheduler has a replication count that is negative at that
-   fab_stalled_consumer            2          size
-   ==============================  =========  ==============================================================
+7. Coverage and what is not run
+===============================
 
-7. Not covered
-==============
+Line and branch coverage of ``rtl/fab/`` is taken by ``make coverage`` over
+the top-level tests under Verilator, with the design alone instrumented. The
+unit testbenches are not rebuilt for coverage, because their size variants
+would cost one build each and the top-level tests already reach every unit.
+The four-block system runs are left out of the coverage runs: under
+Verilator the model of one node sees that node's ACK before it has taken the
+INIT that caused it, at the edge of the node's activation, while the same
+runs pass in the simulator.
 
-The runs from a random initial state (the runner's ``twostate`` option) are
-not listed, because the runner applies the random state to ``ick_tm`` only.
-The block runs at the product size and at ``WINDOW`` 16; other sizes of
-``NUM_NODES`` and ``NUM_LINKS`` are not run, because the testbench's
-interface has the product widths.
+The runs ``fab_smoke`` seed 3 and ``fab_random`` seed 5 start from a random
+state of the block (the runner's ``twostate`` option). The block runs at
+the product size and at ``WINDOW`` 16. Other sizes of ``NUM_NODES`` and
+``NUM_LINKS`` are not run at the top level, because the testbench's
+interface has the product widths. They run in the unit testbenches.
+
+Every fabric checker of ``dv/fab/checkers/`` is bound in every top-level
+test, so the unit assertions run at the top level too. A checker holds its
+checks until the first reset of its domain, because a run from a random
+start has random state until then.
 
 8. Planted faults
 =================

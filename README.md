@@ -1,10 +1,21 @@
 # Ickworth-TM
 
+This repository holds two blocks of a modular switch, each with its own top
+level, registers, tests and proofs. They share only the RAM, synchronizer and
+APB slave wrappers. Both are written in Verilog-2005 for 400 MHz on ASAP7,
+with SystemVerilog testbenches.
+
+| Block | Top level | State |
+| --- | --- | --- |
+| Traffic manager | `ick_tm` | Release 1.0 |
+| Cell-fabric interface | `ick_fab` | In design: every unit built and joined at the top level, targets measured, layout not yet run |
+
+## Traffic manager
+
 Ickworth-TM is a shared-buffer traffic manager for 16 egress ports with 8
 classes each (128 queues). It owns the pointers of 32,768 cells of 256 bytes
 in an external cell data memory and, every core cycle, decides two packets,
-grants two cell pointers, dequeues two cells and releases two cells. It is
-written in Verilog-2005 for 400 MHz on ASAP7, with a SystemVerilog testbench.
+grants two cell pointers, dequeues two cells and releases two cells.
 
 ```
              +--------------+ records +--------------+ completions +-----------+
@@ -25,7 +36,7 @@ written in Verilog-2005 for 400 MHz on ASAP7, with a SystemVerilog testbench.
  APB4 <----> registers (shadow and active configuration, counters) ---> all units
 ```
 
-## Features
+### Features
 
 - Two enqueue lanes with a decision exactly five cycles after each handshake.
   Lane 1 sees the effect of lane 0 of the same cycle on every counter.
@@ -47,7 +58,7 @@ written in Verilog-2005 for 400 MHz on ASAP7, with a SystemVerilog testbench.
   a checked commit at a packet boundary, watermarks and sticky errors. The C
   register header is `sw/ick_tm_regs.h`.
 
-## Release
+### Release
 
 Release 1.0 of the traffic manager is the tree of commit `0ad6ed9`
 (`git log 0ad6ed9` in any clone). It holds the whole block of the requirements: unicast and
@@ -62,16 +73,72 @@ corruption, loss or hang is known at any size the specification allows.
 Later commits keep the traffic manager's RTL unchanged unless the README says
 otherwise.
 
+## Cell-fabric interface
+
+The cell-fabric interface `ick_fab` connects one node of a modular switch to
+a cell fabric of 4 parallel planes. It numbers the cells of each of its flows
+to 32 nodes and sprays them over the links, restores each source's order in
+a reorder window of 256 cells, and grants credits to the sources from its own
+egress rate and window space. The upstream scheduler sends a cell only with a
+credit, so the windows never overflow.
+
+```
+ transmit x2 --->+-----------------+ cells  +--------------+ words x4
+ credits    <----| transmit flows  |------->| link transmit|---------> fabric
+ dest up    <----| policing, seq,  | STATUS |  queue, link |
+ backlog    ---->| flow states     |------->|  registers   |<--+ CREDIT
+                 +--------^--------+        +--------------+   |
+                          | CREDIT                             |
+                 +--------+--------+  STATUS +--------------+  |
+ fabric -------->|  link receive   |-------->|    credit    |--+
+ words x4        | FIFOs, checks,  |         |  scheduler   |
+                 | merge           |         | DRR, bucket  |
+                 +--------+--------+         +---^------+---+
+                          | DATA x2       frees,   |      | flows up,
+                 +--------v--------+      drops    |      | flushes
+ receive x2 <----|     reorder     |---------------+      |
+                 | windows, slot   |<---------------------+
+                 | RAM, loss timer |
+                 +-----------------+
+ APB4 <----> registers (configuration, counters, flow and link status) ---> all units
+```
+
+### Features
+
+- Two transmit lanes, policed against per-destination credit limits and
+  numbered per flow, with one credit pulse per destination per cycle and a
+  destination-up level for the upstream scheduler.
+- Four links with an output register each, control messages placed first
+  and data spread by a rotating pointer, words discarded and counted when a
+  link goes down.
+- Link receive with a FIFO per link, check-error and header checks, and two
+  data cells and two control messages per cycle.
+- A reorder window of 256 cells per source, a slot RAM of 8,192 x 33 in four
+  banks with a write stash and forwarding, duplicate, stale and out-of-window
+  drops, and a loss timer per source that skips a missing head no earlier
+  than the timeout and within twice the timeout plus 8 cycles.
+- A credit scheduler with deficit round robin over weights per source, a
+  rate bucket of up to 2.0 cells per cycle, and a window invariant held in
+  every cycle.
+- A flow start and restart protocol (INIT, ACK, RESYNC, quiet times) that
+  continues the numbering across a restart. Its message model and the reorder
+  unit's pipeline model are written in Murphi (`make model`).
+- APB4 register port on its own clock, with live configuration, 340 counters
+  of 32 bits and sticky errors. The C register header is `sw/ick_fab_regs.h`.
+
 ## Documents
 
 | Document | Content |
 | --- | --- |
-| `doc/interface.rst` | Specification: ports, timing, admission rules, ordering, registers, resets |
-| `doc/architecture.rst` | Microarchitecture of the seven units |
-| `doc/design_review.rst` | Review findings, their fixes and covering tests |
-| `doc/test_plan.rst` | Tests, what each covers, and the cover points |
-| `formal/README.rst` | Formal proofs |
-| `tools/README.rst` | Tool versions and which tool runs each step |
+| `doc/interface.rst` | Traffic manager specification: ports, timing, admission rules, ordering, registers, resets |
+| `doc/architecture.rst` | Traffic manager microarchitecture of the seven units |
+| `doc/test_plan.rst` | Traffic manager tests, what each covers, and the cover points |
+| `doc/fab_interface.rst` | Fabric interface specification: ports, link words, flows, paths, credit scheduler, reorder pipeline, registers, targets, protocol model |
+| `doc/fab_architecture.rst` | Fabric interface microarchitecture of the six units and their buses |
+| `doc/fab_test_plan.rst` | Fabric interface tests, figures, coverage and planted faults |
+| `doc/design_review.rst` | Review findings of both blocks, their fixes and covering tests |
+| `formal/README.rst` | Formal proofs of the traffic manager |
+| `tools/README.rst` | Tool versions, which tool runs each step, and the run time of the checks |
 
 ## Building and testing
 
@@ -81,22 +148,26 @@ options are kept in `tools/`, whose README gives the tool of each step.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the product and layout builds, with and without macros |
-| `make test` | Every unit and top-level test on fixed seeds in the simulator |
+| `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, with and without macros |
+| `make test` | Every unit and top-level test of both blocks on fixed seeds in the simulator (`DV_DIRS` picks the folders of one block) |
 | `make elab` | Elaboration check for latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs |
+| `make formal` | SymbiYosys proofs of both blocks, every task as its own job |
 | `make formal-long` | SymbiYosys proofs that run about 40 minutes, for a release |
-| `make coverage` | The same tests under Verilator with line and branch coverage |
-| `make mutants` | Planted faults applied to copies and run against their tests |
-| `make synth` | Synthesis at product size (32,768 cells) and layout size (4,096 cells) |
-| `make pnr` | Layout of the 4,096-cell build with all 128 queues, its routing and slack at both corners checked, then equivalence and a gate-level test |
+| `make model` | Murphi models of the fabric interface's protocol and reorder pipeline, outside CI (needs the Debian package `rumur`) |
+| `make coverage` | The same tests under Verilator with line and branch coverage, each block on its own files |
+| `make mutants` | Planted faults of both blocks' tables applied to copies and run against their tests |
+| `make synth` | Synthesis of the traffic manager at product size (32,768 cells) and layout size (4,096 cells), and of the fabric interface at product size |
+| `make pnr` | Layout of the traffic manager's 4,096-cell build with all 128 queues, its routing and slack at both corners checked, then equivalence and a gate-level test. The fabric interface has no layout target yet |
 
 ## Measured results
 
+### Traffic manager
+
 The figures below were measured on this tree. Each names the make target
 that measured it. `make synth` and `make pnr` ran on the RTL and layout
-settings of this tree (commit a9391d4), and later commits changed the
-testbench, proofs and documents only. Tests run at the layout size (4,096
+settings of this tree (commit a9391d4), and later commits changed no RTL
+of the traffic manager. The second `make synth` run of this tree gave the
+same figures. Tests run at the layout size (4,096
 cells, all 128 queues) unless a test sets the product size.
 
 | Figure | Target | Result | Measured by |
@@ -129,6 +200,8 @@ cells, all 128 queues) unless a test sets the product size.
 
 Each line below is a known failure, a missed target or a limit, with its
 reason.
+
+### Traffic manager
 
 - `grant_continuity` fails and stays in the suite as a known failure. It checks
   that a lane never leaves a gap between grants, and with 30% multicast
@@ -206,3 +279,48 @@ reason.
 - Two planted faults are waived because no test can see them: a reset value
   overwritten before its first read, and a zero padding that the assignment
   cuts back to the same width. Four more are proved equivalent.
+
+### Cell-fabric interface
+
+- No layout has been run. `make synth` meets 400 MHz at product size by the
+  layout estimate with +53 ps, but a timing with ideal clocks and unbuffered
+  wires misses by 526 ps in the reorder unit, where one read-address bit of a
+  slot RAM bank reaches its 32 macros, and by 28 to 112 ps in the transmit
+  flows, link transmit and credit scheduler. These rely on the buffers of
+  layout, as in the traffic manager (`make synth`).
+- The message model has not completed a full run. Its two main runs found no
+  violation in over 12.8 million and 5.5 million states before their time
+  limits, on a shared machine with a load of 50 to 80, so `make model` fails
+  on them. The fault copies of findings F1 and F3 and of the quiet-time fault
+  M1 fail as they must, except `status_by_sent`, which can only fail on the
+  liveness property after a full run (the specification's section 14).
+- The reorder pipeline model has not completed a full run either (4.05
+  million states, no violation, at its time limit), so `make model` fails on
+  it too. It leaves out repeated and stale arrivals and keeps the stash and
+  output queue at 2 entries (the specification's section 10.8).
+- The reorder proof at two sources and a window of 4 proves the window count
+  without a bound (PDR), and order, delivery once and no OUT_OF_WINDOW within
+  credits only to a depth of 12 cycles. The unbounded proof was undecided
+  after about 40 minutes. The proof gives no flush or sent count, so skips
+  and flushes are left to the tests.
+- The four-block system runs (`fab_system`, `fab_system_reset`) pass in the
+  simulator and fail under the coverage simulator, where the testbench's
+  model of one node sees that node's ACK before it has taken the INIT that
+  caused it, at the edge of the node's activation. They are left out of
+  `make coverage`.
+- The consumer must raise the receive lane 1 ready only with lane 0 ready
+  while lane 0 is valid (the specification's section 4.7), because two cells
+  of one source are presented as a pair.
+- The top-level tests run at the product size and at `WINDOW` 16. Other
+  values of `NUM_NODES` and `NUM_LINKS` run in the unit testbenches only,
+  because the top-level testbench's interface has the product widths.
+- The counters `RX_FLOW_DOWN` and `TX_FLOW_DOWN` are not compared with the
+  model. `RX_LOST` is compared once traffic stops, as a range across restarts,
+  and `RX_RESTART`, `RX_STALE` and `RX_DUPLICATE` only in their own tests.
+- The recovery target for a lost CREDIT or STATUS (healed within one refresh
+  period) is checked as the refresh period plus the round trips of the credit
+  loop. With a refresh period of 600 cycles, a lost STATUS of the block was
+  healed and the waiting cells delivered after 792 cycles (`fab_control_loss`).
+- The transmit flows, credit scheduler and reorder unit each meet 400 MHz
+  alone by the layout estimate with +6, +6 and +42 ps only (`make synth-unit`
+  with the fabric file list).
