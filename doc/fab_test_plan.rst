@@ -267,7 +267,7 @@ assume. The measured column gives the value of seed 1.
    Figure                                      Test                        Target                  Measured
    ==========================================  ==========================  ======================  ===================
    Transmit lane accepts                       fab_tx_full_rate            100% of lane-cycles     100%
-   Receive lane deliveries                     fab_rx_rate                 99% of lane-cycles      95.4%
+   Receive lane deliveries                     fab_rx_rate                 99% of lane-cycles      99.78%
    Lane to link                                fab_latency                 4 cycles                3 cycles
    Link to lane, in order                      fab_latency                 8 cycles                7 cycles
    CREDIT to first pulse                       fab_latency                 6 cycles                5 cycles
@@ -277,7 +277,7 @@ assume. The measured column gives the value of seed 1.
    One flow                                    fab_single_flow             0.95 cells per cycle    0.9995
    Skip time after a gap is known              fab_loss_recovery           200 to 408 cycles plus  217 to 241 cycles
                                                                            the release
-   Back up after a peer reset                  fab_peer_reset              1,400 cycles            1,054 cycles
+   Back up after a peer reset                  fab_peer_reset              1,400 cycles            1,008, 1,054 cycles
    ==========================================  ==========================  ======================  ===================
 
 6. Known failures

@@ -186,7 +186,7 @@ cells, all 128 queues) unless a test sets the product size.
 | Two requests in one cycle with exactly one unreserved cell | lane 0 admitted and granted the cell, lane 1 dropped with cause BUFFER at every port | as expected in 4 rounds at 4,096 and at 256 cells, free count and occupancy exact | `make test` (`corner_one_cell_two_lanes`) |
 | Lint of the product and layout builds, with and without macros | no warning | none from Verilator `-Wall` or slang on any of the four builds | `make lint` |
 | Elaboration check | no latch, combinational loop, undriven or multiply driven net | none at product size, with and without macros | `make elab` |
-| Test suite | every test passes | 241 passed, 0 failed, 4 known failures | `make test` |
+| Test suite of the traffic manager | every test passes | 242 passed, 0 failed, 4 known failures | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | 99.8% of lines (1,598 of 1,602) and 99.7% of branches (1,399 of 1,403) over 241 tests; every cover point of the test plan hit | `make coverage` |
 | Planted faults | every one caught, at most two waived | 46 faults: 40 caught by their tests, 4 proved equivalent, 2 waived with a reason (the 16 faults of the queue manager and egress run on their own: 14 caught, 2 proved equivalent) | `make mutants` |
 | Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR). Queue manager at 8 descriptors per pool and 2 queues: link reads proved (PDR), order and fields bounded at 18 cycles in `make formal` and proved by k-induction in `make formal-long` (2,258 s), readiness within 4 cycles proved (197 s). Whole block at 8 cells and 2 queues, registers held at their reset configuration: exclusive and owed grants, cell conservation, the release stream and the buffer bound proved by composition (k-induction and PDR, one reset), dequeue lanes on different ports proved (PDR); dequeue ownership, copy counts and queue order bounded at 34 cycles, the dequeue bound of 30 cycles at 54, and a one-cell quantum with fixed traffic at 80. Egress at 2 ports and 8 cells: every dequeued cell follows the walk of its port's removed descriptor, proved by k-induction (80 to 240 s). Grant lanes at 16 cells: link writes and completion first cells proved (PDR, 133 s). Multicast fan-out of completions into appends bounded at 11 cycles | `make formal`, `make formal-long` |
@@ -195,6 +195,30 @@ cells, all 128 queues) unless a test sets the product size.
 | Layout, 4,096 cells, all 128 queues | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | met: every net routed, no router violation, setup +187.90 ps (WC) and +1,207.73 ps (BC), hold +84.75 ps (WC) and +13.47 ps (BC), no negative total slack; 904,876 cells, 192 macros, core 413,490 um2 | `make pnr` |
 | Equivalence of the routed layout-size netlist with the RTL | equivalent | equivalent, no difference found with the 192 macros compared at their pins (411 s), against the RTL from which the netlist was synthesized | `make pnr` (equivalence step) |
 | Gate-level test of the synthesized layout-size netlist, from X | the first top-level test passes, every control output known after reset | `smoke` passes over 1,942 cycles, with every control output known after reset | `make pnr` (gate-level step) |
+
+### Cell-fabric interface
+
+The figures below were measured on this tree at the product size (32 nodes,
+4 links, a window of 256 cells), seed 1, with a fabric delay of 20 to 80
+cycles per word. Each names the make target and test that measured it.
+
+| Figure | Target | Result | Measured by |
+| --- | --- | --- | --- |
+| Transmit lanes, random destinations, upstream holding credits, four links taking a word per cycle | both lanes accept on 100% of cycles | 100.00% of lane-cycles | `make test` (`fab_tx_full_rate`) |
+| Receive lanes, 8 sources at full credit rate, consumer ready | both lanes deliver on at least 99% of cycles | 99.78% of lane-cycles, 2.00 cells granted per cycle | `make test` (`fab_rx_rate`) |
+| Latency | transmit handshake to link at most 4 cycles, in-order cell link to lane at most 8, CREDIT to first pulse at most 6 | 3, 7 and 5 cycles | `make test` (`fab_latency`) |
+| Credit shares, weights 1:2:4:8, egress rate 1.5 cells per cycle, 20,000 cycles | each within 2% of its weight share | 6.664%, 13.337%, 26.688% and 53.312% at 1.5007 cells per cycle | `make test` (`fab_credit_shares`) |
+| Egress rate 1.0 and 1.5 cells per cycle | within 1% | 0.9988 and 1.4993 cells per cycle | `make test` (`fab_rate_accuracy`) |
+| One flow alone | at least 0.95 cells per cycle | 0.9995 cells per cycle | `make test` (`fab_single_flow`) |
+| Order and loss | in order per flow, delivered once, a missing cell only when the fabric lost it, counted LOST once | as expected in every run, by the scoreboard and the reference model, with one block and with four | `make test` (every top-level test) |
+| Window | no OUT_OF_WINDOW drop without injected protocol faults | none in any run | `make test` (every top-level test) |
+| Skip of a lost cell, timeout 200 cycles | no earlier than the timeout, within twice the timeout plus 8 | 217 to 241 cycles after the gap became known, to the next release | `make test` (`fab_loss_recovery`) |
+| Lost CREDIT or STATUS, refresh period 600 cycles | healed within one refresh period | delivery resumed after 213, 228, 308 and 792 cycles (see the known issues) | `make test` (`fab_control_loss`) |
+| Peer reset | flow back up within two quiet times plus two refresh periods (1,400 cycles in the test) | 1,008 and 1,054 cycles | `make test` (`fab_peer_reset`) |
+| Lint of the product build, with and without macros | no warning | none from Verilator `-Wall` or slang | `make lint` |
+| Elaboration check | no latch, combinational loop, undriven or multiply driven net | none, with and without macros | `make elab` |
+| Test suite of the fabric interface | every test passes | 204 passed (49 top-level, 155 unit), 0 failed, no known failure | `make test` |
+| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 237,151 cells, 37,536 flops, 61,042 um2 with 128 register-file macros (29,354 um2), +53 ps by the layout estimate, -526 ps with an ideal clock | `make synth` |
 
 ## Known issues
 
