@@ -15,12 +15,16 @@ const
   OQ     : 2;
   FLUSHES : 1;
 
+  -- Run bounds
+  ARRIVALS : 4;
+  STALLS   : 1;
+
   -- Environment switches, 1 to include
   SENT_COUNTS : 0;
   FLOW_DOWN   : 0;
 
 type
-  src_t   : 0..NSRC-1;
+  src_t   : scalarset(NSRC);
   seq_t   : 0..MODN-1;
   slot_t  : 0..WIN-1;
   bank_t  : 0..NBANK-1;
@@ -56,8 +60,7 @@ type
   end;
 
   pair_t : record
-    c  : array[lane_t] of cell_t;
-    tk : array[lane_t] of boolean;
+    c : array[lane_t] of cell_t;
   end;
 
   event_t : record
@@ -104,6 +107,8 @@ var
   kev      : event_t;
   fev      : event_t;
   flushes  : 0..FLUSHES;
+  arrivals : 0..ARRIVALS;
+  stalls   : 0..STALLS;
   flushr   : event_t;
   sentr    : sent_t;
 
@@ -125,31 +130,33 @@ begin
   return (a + k) % MODN;
 end;
 
--- Arrival choice: 0 is none, otherwise a source and a number from expected
--- to expected + WIN - 1 that lies within the credits (older than
--- freed + WIN) and whose slot is free, so the fabric may lose and reorder
--- cells. Repeats and stale cells are left out: stage A drops them and they
--- change no state.
-function opt_ok(o : 0..2*WIN) : boolean;
-var s : src_t;
-var j : 0..WIN-1;
+-- Arrival choice: offset WIN is none, otherwise a number from expected to
+-- expected + WIN - 1 that lies within the credits (older than freed + WIN)
+-- and whose slot is free, so the fabric may lose and reorder cells. Repeats
+-- and stale cells are left out because stage A drops them and they change no
+-- state.
+function opt_ok(s : src_t; j : 0..WIN) : boolean;
 begin
-  if o = 0 then return true; endif;
-  s := (o - 1) / WIN;
-  j := (o - 1) % WIN;
+  if j = WIN then return true; endif;
   return diff((freed[s] + WIN) % MODN, expected[s]) > j & !occ[s][(expected[s] + j) % WIN];
 end;
 
-function opt_src(o : 0..2*WIN) : src_t;
+function opt_bank(s : src_t; j : 0..WIN) : bank_t;
 begin
-  return (o - 1) / WIN;
+  return (expected[s] + j) % NBANK;
 end;
 
-function opt_seq(o : 0..2*WIN) : seq_t;
+-- Lane 1 alone is classified as lane 0 alone, and a second arrival of one
+-- slot on lane 1 is a DUPLICATE that changes no state, so both are left out.
+-- Two arrivals in different banks give the same successor in either lane
+-- order, so only one order is taken.
+function opt_pair(s0 : src_t; j0 : 0..WIN; s1 : src_t; j1 : 0..WIN) : boolean;
 begin
-  return (expected[(o - 1) / WIN] + ((o - 1) % WIN)) % MODN;
+  if j0 = WIN then return j1 = WIN & s0 = s1; endif;
+  if j1 = WIN then return s0 = s1; endif;
+  if s0 = s1 then return j0 < j1; endif;
+  return opt_bank(s0, j0) = opt_bank(s1, j1) | j0 <= j1;
 end;
-
 
 -- The unit only ever compares numbers of one source with each other, by
 -- difference, by slot and by bank. Moving every number of a source by a
@@ -209,6 +216,7 @@ end;
 -- =============================================================================
 -- Start state
 -- =============================================================================
+ruleset first : src_t do
 startstate "reset"
 begin
   for s : src_t do
@@ -248,14 +256,15 @@ begin
       oq[q].c[l].v := false;
       undefine oq[q].c[l].s;
       undefine oq[q].c[l].n;
-      oq[q].tk[l] := false;
     endfor;
   endfor;
   oqn := 0;
   flushes := FLUSHES;
+  arrivals := ARRIVALS;
+  stalls := STALLS;
   ardy := false;
-  pptr := 0;
-  kptr := 0;
+  pptr := first;
+  kptr := first;
   kcand.v := false;
   undefine kcand.s;
   kev.v := false;
@@ -268,6 +277,7 @@ begin
   undefine sentr.s;
   undefine sentr.n;
 end;
+endruleset;
 
 -- =============================================================================
 -- Environment
@@ -314,10 +324,11 @@ ruleset s : src_t do
 endruleset;
 
 -- The loss timer of an armed source reaches cfg_loss_timeout at any time,
--- which covers every timeout value.
+-- which covers every timeout value. The flag is read only in a cycle that
+-- starts with the head slot free, so it is set only before such a cycle.
 ruleset s : src_t do
   rule "timer expires"
-    armed[s] & !expired[s] & newer(mark[s], expected[s])
+    armed[s] & !expired[s] & newer(mark[s], expected[s]) & !occ[s][expected[s] % WIN]
   ==>
   begin
     expired[s] := true;
@@ -327,10 +338,17 @@ endruleset;
 -- =============================================================================
 -- One clock cycle of the unit
 -- =============================================================================
--- Lane 1 alone is classified as lane 0 alone, so it is left out.
-ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
+-- The lane readies are taken only where they change the outcome: both
+-- lanes ready while the output queue is empty, and lane 0 alone only while
+-- both lanes are valid.
+ruleset src0 : src_t; off0 : 0..WIN; src1 : src_t; off1 : 0..WIN; ready : 0..2 do
   rule "cycle"
-    opt_ok(a0) & opt_ok(a1) & (ardy | (a0 = 0 & a1 = 0)) & (a1 = 0 | a0 != 0)
+    opt_pair(src0, off0, src1, off1) & opt_ok(src0, off0) & opt_ok(src1, off1)
+    & (ardy | off0 = WIN)
+    & (oqn > 0 | ready = 2)
+    & (ready != 1 | (oq[0].c[0].v & oq[0].c[1].v))
+    & (off0 = WIN | arrivals >= (off1 = WIN ? 1 : 2))
+    & (ready = 2 | stalls > 0)
   ==>
   var av       : array[lane_t] of boolean;
   var asrc     : array[lane_t] of src_t;
@@ -351,7 +369,6 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
   var k1       : 0..2;
   var p2       : boolean;
   var s2       : src_t;
-  var cand     : src_t;
   var npick    : array[lane_t] of cell_t;
   var nrd      : array[lane_t] of read_t;
   var b        : bank_t;
@@ -376,19 +393,25 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
       av[l] := false;
       astore[l] := false;
     endfor;
-    if a0 != 0 & ardy then
+    if off0 != WIN & ardy then
       av[0] := true;
-      asrc[0] := opt_src(a0);
-      aseq[0] := opt_seq(a0);
+      asrc[0] := src0;
+      aseq[0] := (expected[src0] + off0) % MODN;
     endif;
-    if a1 != 0 & ardy then
+    if off1 != WIN & ardy then
       av[1] := true;
-      asrc[1] := opt_src(a1);
-      aseq[1] := opt_seq(a1);
+      asrc[1] := src1;
+      aseq[1] := (expected[src1] + off1) % MODN;
     endif;
+
+    -- Run bounds
+    if off0 != WIN then arrivals := arrivals - 1; endif;
+    if off1 != WIN then arrivals := arrivals - 1; endif;
+    if ready != 2 then stalls := stalls - 1; endif;
 
     fl := flushr.v;
     if fl then fs := flushr.s; endif;
+    cover "flush" fl;
 
     -- -------------------------------------------------------------------------
     -- Stage A: classification against the state at the start of the cycle
@@ -425,10 +448,12 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
       endif;
       for l : lane_t do
         if av[l] & asrc[l] = ks & aseq[l] = expected[ks] then
+          cover "arrival of the head stops a skip" kgo;
           kgo := false;
         endif;
       endfor;
     endif;
+    cover "skip" kgo;
 
     -- -------------------------------------------------------------------------
     -- Stage P: correct the head bits, then choose up to two cells
@@ -440,11 +465,12 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
       endfor;
       if kev.v & kev.s = s then shift := shift + 1; endif;
       assert shift <= 2 "head bits shifted by more than two";
-      eff0[s] := head[s][shift];
-      eff1[s] := head[s][shift + 1];
       if fev.v & fev.s = s then
         eff0[s] := false;
         eff1[s] := false;
+      else
+        eff0[s] := head[s][shift];
+        eff1[s] := head[s][shift + 1];
       endif;
       assert !eff0[s] | occ[s][expected[s] % WIN] "corrected head bit shows a free slot";
       assert !eff1[s] | occ[s][(expected[s] + 1) % WIN] "corrected next bit shows a free slot";
@@ -454,18 +480,23 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
     p1 := false;
     p2 := false;
     k1 := 0;
+    -- Round robin from pptr, written for two sources so that the sources
+    -- stay a scalarset
     if room then
-      for i : src_t do
-        cand := (pptr + i) % NSRC;
-        if !p1 & eff0[cand] & !(fl & fs = cand) then
+      if eff0[pptr] & !(fl & fs = pptr) then
+        p1 := true;
+        s1 := pptr;
+        k1 := eff1[pptr] ? 2 : 1;
+      endif;
+      for cand : src_t do
+        if !p1 & cand != pptr & eff0[cand] & !(fl & fs = cand) then
           p1 := true;
           s1 := cand;
           k1 := eff1[cand] ? 2 : 1;
         endif;
       endfor;
       if p1 & k1 = 1 then
-        for i : src_t do
-          cand := (s1 + 1 + i) % NSRC;
+        for cand : src_t do
           if !p2 & cand != s1 & eff0[cand] & !(fl & fs = cand)
              & (expected[cand] % NBANK) != (expected[s1] % NBANK) then
             p2 := true;
@@ -474,6 +505,10 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
         endfor;
       endif;
     endif;
+
+    cover "two cells of one source" p1 & k1 = 2;
+    cover "cells of two sources" p2;
+    cover "pick held for output room" !room & exists s : src_t do eff0[s] endexists;
 
     for l : lane_t do
       npick[l].v := false;
@@ -535,7 +570,7 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
     -- Stage O: receive lanes, from the oldest pair of the output queue
     -- -------------------------------------------------------------------------
     for l : lane_t do
-      lvalid[l] := oqn > 0 & oq[0].c[l].v & !oq[0].tk[l];
+      lvalid[l] := oqn > 0 & oq[0].c[l].v;
     endfor;
     take[0] := lvalid[0] & ready >= 1;
     take[1] := lvalid[1] & ready = 2;
@@ -546,9 +581,15 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
       endif;
     endfor;
     pop := oqn > 0 & (!lvalid[0] | take[0]) & (!lvalid[1] | take[1]);
+    -- A lane taken alone is emptied, and its cell is not kept
+    cover "lane 0 taken alone" oqn > 0 & !pop & take[0];
     if oqn > 0 & !pop then
       for l : lane_t do
-        if take[l] then oq[0].tk[l] := true; endif;
+        if take[l] then
+          oq[0].c[l].v := false;
+          undefine oq[0].c[l].s;
+          undefine oq[0].c[l].n;
+        endif;
       endfor;
     endif;
     if pop then
@@ -561,7 +602,6 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
         oq[OQ - 1].c[l].v := false;
         undefine oq[OQ - 1].c[l].s;
         undefine oq[OQ - 1].c[l].n;
-        oq[OQ - 1].tk[l] := false;
       endfor;
       oqn := oqn - 1;
     endif;
@@ -573,7 +613,6 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
       assert rd[0].v "second cell without a first";
       assert oqn < OQ "output queue overflow";
       for l : lane_t do
-        oq[oqn].tk[l] := false;
         if rd[l].v then
           if rd[l].fwd then
             ddata := rd[l].fdata;
@@ -630,9 +669,12 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
         want[s] := newer(mark[s], expected[s]) & !nhead[s][0];
       endif;
     endfor;
-    for i : src_t do
-      cand := (kptr + i) % NSRC;
-      if !ncand.v & want[cand] then
+    if want[kptr] then
+      ncand.v := true;
+      ncand.s := kptr;
+    endif;
+    for cand : src_t do
+      if !ncand.v & cand != kptr & want[cand] then
         ncand.v := true;
         ncand.s := cand;
       endif;
@@ -748,6 +790,7 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
         stash[b].e[stash[b].cnt].s := asrc[l];
         stash[b].e[stash[b].cnt].d := aseq[l];
         stash[b].cnt := stash[b].cnt + 1;
+        cover "two entries in one stash" stash[b].cnt = 2;
       endif;
     endfor;
 
@@ -762,16 +805,30 @@ ruleset a0 : 0..2*WIN; a1 : 0..2*WIN; ready : 0..2 do
     -- -------------------------------------------------------------------------
     -- Registers for the next cycle
     -- -------------------------------------------------------------------------
+    -- Head bits that P will not read are left undefined
+    for s : src_t do
+      shift := 0;
+      for l : lane_t do
+        if npick[l].v & npick[l].s = s then shift := shift + 1; endif;
+      endfor;
+      if kgo & ks = s then shift := shift + 1; endif;
+      for i : head_t do
+        if (fl & fs = s) | i > shift + 1 then undefine nhead[s][i]; endif;
+      endfor;
+    endfor;
+
     head := nhead;
     pick := npick;
     rd := nrd;
     kcand := ncand;
-    if ncand.v then kptr := (ncand.s + 1) % NSRC; endif;
-    if p2 then
-      pptr := (s2 + 1) % NSRC;
-    elsif p1 then
-      pptr := (s1 + 1) % NSRC;
-    endif;
+    for cand : src_t do
+      if ncand.v & cand != ncand.s then kptr := cand; endif;
+      if p2 then
+        if cand != s2 then pptr := cand; endif;
+      elsif p1 then
+        if cand != s1 then pptr := cand; endif;
+      endif;
+    endfor;
     kev.v := kgo;
     if kgo then kev.s := ks; else undefine kev.s; endif;
     fev.v := fl;
@@ -824,7 +881,7 @@ begin
   for q : qidx_t do
     if q < oqn then
       for l : lane_t do
-        if oq[q].c[l].v & !oq[q].tk[l] then
+        if oq[q].c[l].v then
           cv[2 * q + l] := true;
           cs[2 * q + l] := oq[q].c[l].s;
           cn[2 * q + l] := oq[q].c[l].n;
