@@ -23,6 +23,10 @@ const
   SENT_COUNTS : 0;
   FLOW_DOWN   : 0;
 
+  -- Rumur proves liveness in one thread after the search, far slower than
+  -- the search itself, so the drain property is switched off by default.
+  DRAIN : 0;
+
 type
   src_t   : scalarset(NSRC);
   seq_t   : 0..MODN-1;
@@ -942,7 +946,8 @@ invariant "stash never overflows"
   endforall;
 
 liveness "the unit can always drain"
-  forall s : src_t do
+  DRAIN = 0
+  | forall s : src_t do
     expected[s] = known[s] & stored[s] = 0
   endforall
   & !pick[0].v & !rd[0].v & oqn = 0;
