@@ -1078,7 +1078,7 @@ as parameters and applies stages A, K, P, R, D, O, H, T, W and F in the order
 given here. Further rules, between cycles, stand for the credit scheduler (a
 flush with a restart, a flow going down, a sent count) and for a loss timer
 that expires at any time after arming, which covers every timeout value. The
-model sizes are listed below.
+model sizes and run bounds are listed below.
 
 .. table:: Model sizes
 
@@ -1091,6 +1091,8 @@ model sizes are listed below.
    Banks                       4         4
    Stash entries per bank      2         8
    Output queue pairs          2         4
+   Arrivals per run            4         any
+   Cycles with a lane stalled  1         any
    Flushes per run             1         any
    ==========================  ========  =======================================
 
@@ -1102,16 +1104,82 @@ stand oldest first from the lanes back to the pick register, all older than
 stored cell and no release a free one, that the stored count matches the
 map, that every held slot is within the credits, that no arrival within the
 credits is OUT_OF_WINDOW, that no stash overflows, and that no bank is read
-twice in a cycle. A liveness property states that from every state the unit
-can drain. ``formal/fab/run_pipeline_model`` generates the
-verifier, compiles it and fails unless Rumur reports no error.
+twice in a cycle. Cover points show that a flush, a skip, a skip stopped by
+an arrival of the head, a pick of two cells of one source, a pick of two
+sources, a pick held for output room, lane 0 taken alone and a stash with two
+entries are all reached. Rumur counts a cover point that is never reached as
+an error. ``formal/fab/run_pipeline_model`` generates the verifier, compiles
+it and fails unless Rumur reports no error within five minutes.
 
-Numbers of each source are moved back by a multiple of the window whenever
-``freed`` passes one, which changes no outcome and keeps the state space
-small. Repeated and stale arrivals are left out of the model, because stage A
-drops them without a change of state. The sent count and flow-down rules are
-switched off in the runs below (``SENT_COUNTS`` and ``FLOW_DOWN``), so
-``known`` moves by stored arrivals only and every flush comes with a restart.
+A liveness property states that from every state the unit can drain. Rumur
+proves liveness in one thread after the search, and at these sizes that pass
+alone runs far past five minutes, so the property is switched off by default
+(``DRAIN``).
+
+Reductions without loss
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The reductions below merge or drop only states that lead to the same
+outcomes as states that are kept.
+
+* Numbers of each source are moved back by a multiple of the window whenever
+  ``freed`` passes one. The unit compares numbers of one source only by
+  difference, slot and bank, and all three are kept.
+* The sources are a Murphi scalarset, and Rumur keeps one state of every pair
+  that differs only by an exchange of the two sources. The round-robin
+  pointers of stages P and T are exchanged with them. With two sources the
+  round-robin order is the pointer's source followed by the other one, so
+  every choice stays exact.
+* Repeated and stale arrivals are left out, because stage A drops them
+  without a change of state. A second arrival of one slot on lane 1 is a
+  DUPLICATE and is left out for the same reason. An arrival on lane 1 alone
+  is classified as one on lane 0 alone.
+* Two arrivals in different banks are taken in one lane order only. They
+  meet in no slot and no stash, so both orders give the same state.
+* The lane readies are varied only where they change the outcome. Both lanes
+  are ready while the output queue is empty, and lane 0 alone is ready only
+  while both lanes are valid.
+* A lane that is taken alone is emptied at once, so the cell that has left is
+  not kept in the state.
+* Head bits that stage P will not read in the next cycle are left undefined.
+  P reads the bits at the count of cells released and skipped in the cycle
+  before, and none after a flush. Rumur stops with an error on a read of an
+  undefined value, so the model also checks that P reads no other bit.
+* The loss timer expires only before a cycle that starts with the head slot
+  free. Stages T and K act on ``expired`` only when the occupancy at the
+  start of the cycle shows the head free, so an earlier expiry leads to the
+  same states.
+
+Sequence numbers stay modulo 16 rather than 8. Numbers in flight span up to
+twice the window (finding M2), so ``newer`` must be exact over eight
+numbers, which needs 16 values. Because the numbers are moved back with
+``freed``, the larger modulus adds no states.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bounds and sizes below leave out behaviour of the unit. Every stage and
+bypass of this section is kept in the model, but at these sizes some paths
+are never taken.
+
+* A run takes at most four arrivals. Four arrivals fill the window of one
+  source, or give both sources cells in one bank in one cycle, or store a
+  number of the next window after the head has left, which wraps the slot
+  index and moves the numbers back. States that need more than four stored
+  cells, such as both windows full at once, are left out. Five arrivals did
+  not finish within five minutes (runs below).
+* The consumer stalls in at most one cycle, with no lane ready or with lane
+  0 alone. The room rule of stage P is still reached without stalls, because
+  with two pairs a pick waits while a pick and a read are in flight. Two
+  stalled cycles in one run are left out.
+* A run has one flush, which can meet the window in any state reached. A
+  second flush of the new flow is left out.
+* The sent count and flow-down rules are switched off (``SENT_COUNTS`` and
+  ``FLOW_DOWN``), so ``known`` moves by stored arrivals only and every flush
+  comes with a restart.
+* The stash is two entries deep with the same ``arrival_ready`` rule, so an
+  arrival is taken only while every stash is empty. Finding M3 gives the
+  paths that are not taken as a result.
 
 The findings and decisions of the model are listed below.
 
@@ -1127,32 +1195,38 @@ The findings and decisions of the model are listed below.
    M2    Skips free credits at once while the cells chosen before    The model keeps numbers modulo 16 rather
          them are still in the output queue, so numbers in flight    than 8, so that ``newer`` stays exact over
          span up to twice the window.                                twice the window. The unit is unchanged.
+   M3    With two stash entries an arrival is taken only while       The model keeps both paths, and they are
+         every stash is empty, and a source has one slot in each     left to the unit testbench. Cover points
+         bank, so no entry stays in a stash for more than two        for them were not reached in a run of
+         cycles. Stage R reads a cell at ``a + 3`` at the earliest,  three arrivals, so they are not among the
+         so the forward from the stash and the read of a word in     model's cover points.
+         its write cycle are never taken.
    ====  ==========================================================  ==========================================
 
-The runs are listed below. They were made on a shared machine with a load of
-about 50 on 8 cores, where none of them finished within five minutes. No run
-has yet covered the whole state space, so the model is not a pass, and the
-unit testbench and the proof of the unit carry the checks meanwhile. With
-one pair in the output queue a pick waits until the pair before it has
-left, so that run leaves out the correction of the head bits by the picks
-of the cycle before.
+The runs are listed below. They were made on a shared machine with 8 cores
+that ran other jobs at a load of 20 to 50, and some of the stopped runs ran
+beside one another. Only the last configuration is a complete search.
 
 .. table:: Model runs
 
-   ===========================  ============  ============  ==============================
-   Configuration                States        Time          Result
-   ===========================  ============  ============  ==============================
-   As in this file              4.05 million  1,500 s       No error. Stopped at the time
-                                                            limit with 0.4 million states
-                                                            queued: undecided
-   As in this file, output      3.42 million  900 s         No error. Stopped at the time
-   queue of one pair                                        limit with 0.15 million states
-                                                            queued: undecided
-   An earlier form with a       4.9 million   700 s         No error. Stopped with 0.37
-   sender rule, repeats, stale                              million states queued:
-   arrivals, sent counts and                                undecided
-   flow down
-   ===========================  ============  ============  ==============================
+   ===============================  ============  ========  ==============================
+   Configuration                    States        Time      Result
+   ===============================  ============  ========  ==============================
+   Before the reductions, no run    2.85 million  283 s     No error. Stopped at the time
+   bounds                                                   limit: undecided
+   Reductions, 8 arrivals,          3.10 million  271 s     No error. Stopped with states
+   2 stalled cycles                                         queued: undecided
+   Reductions, 6 arrivals,          2.65 million  322 s     No error. Stopped with states
+   2 stalled cycles                                         queued: undecided
+   Reductions, 5 arrivals,          3.36 million  329 s     No error. Stopped with states
+   1 stalled cycle                                          queued: undecided
+   As in this file, drain on        875,035       115 s     No error in the search. The
+                                                            liveness pass was stopped
+                                                            with 0.86 million states
+                                                            unproved
+   As in this file                  875,035       99 s      No error. All cover points
+                                                            reached
+   ===============================  ============  ========  ==============================
 
 11. Registers
 =============
