@@ -318,10 +318,11 @@ reason.
   on them. The fault copies of findings F1 and F3 and of the quiet-time fault
   M1 fail as they must, except `status_by_sent`, which can only fail on the
   liveness property after a full run (the specification's section 14).
-- The reorder pipeline model has not completed a full run either (4.05
-  million states, no violation, at its time limit), so `make model` fails on
-  it too. It leaves out repeated and stale arrivals and keeps the stash and
-  output queue at 2 entries (the specification's section 10.8).
+- The reorder pipeline model completes only with its run bounds of four
+  arrivals and one stalled cycle (875,035 states, no error, in 99 s). Its
+  drain property is switched off, because Rumur's liveness pass alone runs
+  far past five minutes, and at its sizes the stash forward is never taken
+  (the specification's section 10.8).
 - The reorder proof at two sources and a window of 4 proves the window count
   without a bound (PDR), and order, delivery once and no OUT_OF_WINDOW within
   credits only to a depth of 12 cycles. The unbounded proof was undecided
