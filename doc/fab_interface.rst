@@ -1180,6 +1180,10 @@ are never taken.
 * The stash is two entries deep with the same ``arrival_ready`` rule, so an
   arrival is taken only while every stash is empty. Finding M3 gives the
   paths that are not taken as a result.
+* A bank receives at most one cell of each source and one cell after the
+  flush, so no stash ever needs a third entry. The overflow check still
+  holds with ``arrival_ready`` always high (a run of three arrivals shows
+  this), so the model does not test the ``arrival_ready`` rule itself.
 
 The findings and decisions of the model are listed below.
 
