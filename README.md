@@ -188,7 +188,7 @@ cells, all 128 queues) unless a test sets the product size.
 | Elaboration check | no latch, combinational loop, undriven or multiply driven net | none at product size, with and without macros | `make elab` |
 | Test suite of the traffic manager | every test passes | 242 passed, 0 failed, 4 known failures | `make test` |
 | Line and branch coverage of the traffic manager's `rtl/` files | 90% each | 99.8% of lines (1,598 of 1,602) and 99.7% of branches (1,399 of 1,403) over 242 tests; every cover point of the test plan hit | `make coverage` |
-| Planted faults | every one caught, at most two waived | 46 faults: 40 caught by their tests, 4 proved equivalent, 2 waived with a reason (the 16 faults of the queue manager and egress run on their own: 14 caught, 2 proved equivalent) | `make mutants` |
+| Planted faults of the traffic manager | every one caught, at most two waived | 46 faults: 40 caught by their tests, 4 proved equivalent, 2 waived with a reason (the 16 faults of the queue manager and egress run on their own: 14 caught, 2 proved equivalent) | `make mutants` |
 | Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR). Queue manager at 8 descriptors per pool and 2 queues: link reads proved (PDR), order and fields bounded at 18 cycles in `make formal` and proved by k-induction in `make formal-long` (2,258 s), readiness within 4 cycles proved (197 s). Whole block at 8 cells and 2 queues, registers held at their reset configuration: exclusive and owed grants, cell conservation, the release stream and the buffer bound proved by composition (k-induction and PDR, one reset), dequeue lanes on different ports proved (PDR); dequeue ownership, copy counts and queue order bounded at 34 cycles, the dequeue bound of 30 cycles at 54, and a one-cell quantum with fixed traffic at 80. Egress at 2 ports and 8 cells: every dequeued cell follows the walk of its port's removed descriptor, proved by k-induction (80 to 240 s). Grant lanes at 16 cells: link writes and completion first cells proved (PDR, 133 s). Multicast fan-out of completions into appends bounded at 11 cycles | `make formal`, `make formal-long` |
 | Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 687,898 cells, 129,199 flops, 436,767 um2 with 1,480 register-file macros (339,400 um2), +46 ps by the layout estimate | `make synth` |
 | Synthesis, layout size | timing met | 553,506 cells, 109,829 flops, 123,227 um2 with 192 macros (44,030 um2), +89 ps by the layout estimate | `make synth` |
@@ -219,8 +219,10 @@ cycles per word. Each names the make target and test that measured it.
 | Elaboration check | no latch, combinational loop, undriven or multiply driven net | none, with and without macros | `make elab` |
 | Test suite of the fabric interface | every test passes | 204 passed (49 top-level, 155 unit), 0 failed, no known failure | `make test` |
 | Line and branch coverage of `rtl/fab/` and the shared wrappers | 90% each | 99.8% of lines (1,284 of 1,287) and 99.4% of branches (993 of 999) over 43 top-level tests | `make coverage` |
+| Planted faults of the fabric interface, deliberate test bugs in copies | every one caught, at most two waived | 30 faults over the six units: 24 caught by their unit tests, 5 proved equivalent, 1 waived with a reason | `make mutants` |
 | Proofs, reorder unit at 2 sources and a window of 4 | each stored cell delivered once and in order, window invariant held | window count proved without a bound (PDR); order, delivery once, held cells within the window and no OUT_OF_WINDOW within credits checked to 12 cycles; deliveries on both lanes and a DUPLICATE drop covered | `make formal` |
 | Protocol model, 2 nodes, 2 links per direction, window 2 | order, delivery once, window invariant, credit bound, no deadlock | no violation in over 12.8 million states, run not completed (see the known issues); the fault copies of F1, F3 and M1 fail as they must | `make model` |
+| Reorder pipeline model, 2 sources, window 4, at most 4 arrivals and 1 stalled cycle | order, delivery once, payload, window bound, no stash overflow | no error in 875,035 states (99 s) | `make model` |
 | Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 237,151 cells, 37,536 flops, 61,042 um2 with 128 register-file macros (29,354 um2), +53 ps by the layout estimate, -526 ps with an ideal clock | `make synth` |
 
 ## Known issues
@@ -352,3 +354,8 @@ reason.
 - The transmit flows, credit scheduler and reorder unit each meet 400 MHz
   alone by the layout estimate with +6, +6 and +42 ps only (`make synth-unit`
   with the fabric file list).
+- One planted fault of the fabric interface (f22) is waived because no test
+  can see it: it sets a head bit of the reorder unit that is read only after
+  a cycle in which one source both released two cells and was skipped, and a
+  skip needs the head cell absent while a release needs it present. Five more
+  are proved equivalent.
