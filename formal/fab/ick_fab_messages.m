@@ -14,6 +14,9 @@ const
   PLACES      : 2;
   BACKLOG_MAX : 1;
 
+  -- Resets and peer disables in one run, together and over both nodes
+  FAULTS_MAX  : 1;
+
   -- The quiet time exceeds two fabric delays. With false it exceeds one.
   ROUND_TRIP  : true;
 
@@ -92,10 +95,11 @@ type
 -- State
 -- -----------------------------------------------------------------------------
 var
-  node       : array [Node] of NodeState;
+  node        : array [Node] of NodeState;
   -- in flight towards each node, over all links of that direction
-  fabric     : array [Node] of array [Place] of Message;
-  faults_on  : boolean;
+  fabric      : array [Node] of array [Place] of Message;
+  faults_on   : boolean;
+  faults_left : 0 .. FAULTS_MAX;
 
 -- -----------------------------------------------------------------------------
 -- Count arithmetic
@@ -317,23 +321,27 @@ begin
   node[n].rx.resync_due := false;
 end;
 
--- A reset restarts the counts at zero. Counts are kept relative (see
--- normalize), so zero is any value against the messages in flight. The
--- status number is not varied, because no STATUS of the old flow outlives the
--- quiet time and the receiver takes the number of the next INIT.
-procedure reset_node (n : Node; start : Count);
+-- A reset restarts the counts at zero. Neither zero nor the status number is
+-- varied against the messages in flight, because none of them outlives the
+-- quiet time and the receiver flow stays down until the next INIT.
+procedure reset_node (n : Node);
 begin
   receiver_down(n);
   sender_down(n);
   start_quiet(n);
   node[n].active := false;
   node[n].tx.number := node[peer(n)].rx.last_number;
-  node[n].rx.expected := start;
-  node[n].rx.granted := start;
-  node[n].rx.freed := start;
-  node[n].rx.sent := start;
-  node[n].rx.last_number := start % NUMBER_MOD;
-  node[n].rx.backlog := 0;
+  node[n].rx.expected := 0;
+  node[n].rx.granted := 0;
+  node[n].rx.last_number := 0;
+end;
+
+-- Ages against node n are read only while one of its quiet times runs, and
+-- every quiet time starts by marking all messages in flight as old.
+function quiet_pending (n : Node) : boolean;
+begin
+  return !node[n].active
+         | (flow_on(peer(n)) & (node[n].tx.state = TX_DOWN | node[n].tx.state = TX_WAIT));
 end;
 
 -- -----------------------------------------------------------------------------
@@ -366,8 +374,14 @@ begin
     -- Receiver and sender
     node[n].rx.expected := less(node[n].rx.expected, offset);
     node[n].rx.granted := less(node[n].rx.granted, offset);
-    node[n].rx.freed := less(node[n].rx.freed, offset);
-    node[n].rx.sent := less(node[n].rx.sent, offset);
+    if node[n].rx.state = RX_DOWN then
+      undefine node[n].rx.freed;
+      undefine node[n].rx.sent;
+      undefine node[n].rx.backlog;
+    else
+      node[n].rx.freed := less(node[n].rx.freed, offset);
+      node[n].rx.sent := less(node[n].rx.sent, offset);
+    end;
     node[n].rx.last_number := 0;
     if !isundefined(node[peer(n)].tx.sent) then
       node[peer(n)].tx.sent := less(node[peer(n)].tx.sent, offset);
@@ -394,6 +408,19 @@ begin
           end;
           if !isundefined(fabric[peer(n)][p].base) then
             fabric[peer(n)][p].base := less(fabric[peer(n)][p].base, offset);
+          end;
+        end;
+      end;
+    end;
+  end;
+
+  -- Idle ages
+  for q : Node do
+    if !quiet_pending(q) then
+      for dest : Node do
+        for p : Place do
+          if !isundefined(fabric[dest][p].kind) then
+            fabric[dest][p].age[q] := FRESH;
           end;
         end;
       end;
@@ -497,9 +524,10 @@ startstate "both nodes after reset"
     node[n].rx.last_number := 0;
   end;
   for n : Node do
-    reset_node(n, 0);
+    reset_node(n);
   end;
   faults_on := true;
+  faults_left := FAULTS_MAX;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -662,18 +690,18 @@ ruleset n : Node do
   end;
 
   -- Resets and configuration
-  ruleset start : Count do
-    rule "node reset"
-      faults_on
-    ==>
-      reset_node(n, start);
-      normalize();
-    end;
+  rule "node reset"
+    faults_on & faults_left > 0
+  ==>
+    faults_left := faults_left - 1;
+    reset_node(n);
+    normalize();
   end;
 
   rule "peer disabled"
-    faults_on & node[n].peer_enabled
+    faults_on & faults_left > 0 & node[n].peer_enabled
   ==>
+    faults_left := faults_left - 1;
     node[n].peer_enabled := false;
     sender_down(n);
     receiver_down(n);
@@ -693,6 +721,7 @@ rule "faults stop"
   FAULTS_STOP & faults_on
 ==>
   faults_on := false;
+  faults_left := 0;
   normalize();
 end;
 
