@@ -1422,8 +1422,9 @@ The flow protocol of section 6 is checked by a Murphi
 message model, ``formal/fab/ick_fab_messages.m``, with the Rumur model checker
 (Debian package ``rumur``). ``make model`` translates the model, compiles the
 verifier with ``cc -O2 -mcx16`` and runs it, then runs each fault copy of
-section 14.5. It prints the states explored and the run time of every run and
-fails unless the model passes and every copy fails with its expected property.
+section 14.5. It prints the states explored, the run time and the load of
+every run and fails unless the model passes and every copy fails with its
+expected property.
 The copies are made under ``build/model/`` by a ``sed`` program in
 ``formal/fab/run_models``.
 
@@ -1437,9 +1438,9 @@ sent count, last status number, reported backlog and the window slots). The
 node quiet state, the peer enable and the upstream queue are modelled as well.
 
 Every message in flight sits in an unordered pool of one fabric direction, so
-any message can overtake any other. The fabric can lose any message. Either
-node can be reset at any time, and either node can disable its peer at any
-time and enable it again later. Each transition of the
+any message can overtake any other. The fabric can lose any message. One fault
+is placed in a run at any time: a reset of either node, or a disable of its
+peer by either node, which can enable the peer again later. Each transition of the
 sections 6.1 and 6.2 is a rule or a message arrival. Messages that a state
 ignores by this specification are ignored, and arrivals that the protocol rules
 out are errors.
@@ -1491,6 +1492,8 @@ The sizes are given in the table below.
    Status numbers              modulo 4, newer than for a difference of 1 to 2
    Fabric                      2 links per direction, one message each
    Upstream queue              0 or 1 cell
+   Faults                      one reset or one peer disable per run, at either
+                               node, and any number of losses
    Data flows                  node 0 to node 1, with both nodes' resets and
                                disables and the CREDIT traffic back
    ==========================  =====================================================
@@ -1507,8 +1510,10 @@ messages of a flow are in flight and they differ by one, so an old one is one
 behind the last number taken and a range of 4 keeps it from being newer. Counts of one flow are kept
 relative to the receiver's expected number and status numbers relative to the
 last number the receiver took, because the protocol compares counts only with
-each other. A reset places the receiver's zero at any of the 8 values against
-the messages in flight.
+each other. A reset restarts the counts at zero. Its placement against the
+messages in flight is not varied, because none of them outlives the node's
+quiet time and the receiver flow stays down until the next INIT, which sets the
+sender's counts from the receiver's.
 
 The properties checked in every reachable state are listed below.
 
@@ -1643,18 +1648,37 @@ the window. ``status_always`` finds F3: two STATUS messages overtake each other
 and B takes the older one last.
 
 The copy ``status_by_sent`` fails only on the liveness property, which is
-checked after the whole state space has been explored, so it takes as long as
-the model itself.
+checked after the whole state space has been explored. A receiver that ignores
+a STATUS with an unchanged sent count misses a rise of the backlog, so a flow
+whose INIT reported no backlog never gets credit. The copy ignores the status
+number, so the check that the receiver never takes an older STATUS is removed
+from it as well.
 
 ``make model`` also runs the model with faults that never stop
 (``FAULTS_STOP`` false, run ``safety``), which checks every safety property
-and deadlock without the liveness property in a smaller state space. The
-model at the sizes of section 14.3 has more than 12.8 million states with the
-liveness check and more than 5.5 million without it. Runs of 1,500 s and
-660 s found no violation in those parts but did not reach the end, so neither
-has passed yet and ``make model`` fails on both at its time limit
-(``TIME_LIMIT``, in seconds, raises it). Until a run completes, the pass of
-the correct model and the liveness result of ``status_by_sent`` are open.
+and deadlock without the liveness property in a smaller state space, and the
+same with two faults in a run (run ``safety_two_faults``). A run
+that has no result within 300 s fails (``TIME_LIMIT``, in seconds, changes the
+limit). The results of every run on an 8-core machine shared with other jobs
+are given in the table below, with ``THREADS`` at 8 and the load average over
+one minute at the start of the run. The threads of the verifier share one
+state set, so a failing copy stops after a number of states that varies from
+run to run.
+
+.. table:: Runs
+
+   ===================  ==========  ========  =====  ==========================================
+   Run                  States      Time (s)  Load   Result
+   ===================  ==========  ========  =====  ==========================================
+   safety               617,727     19        23.2   pass
+   safety_two_faults    2,618,441   73        22.0   pass
+   messages             1,186,260   84        35.5   pass
+   restart_at_zero      248,178     6         51.1   fails, window at the sender
+   status_by_sent       1,192,884   72        48.1   fails, liveness of the flow into node 1
+   status_always        1,077       0         26.6   fails, STATUS older than the one taken
+                                                     before
+   quiet_one_delay      749         0         24.6   fails, STATUS of an earlier flow
+   ===================  ==========  ========  =====  ==========================================
 
 14.6 Decisions
 --------------
@@ -1687,3 +1711,56 @@ turns it on). Both flows run
 the same rules and meet only through node resets, disables and shared link
 room, which the single flow sees as well. Repeated messages from the fabric
 are left out.
+
+Four further cuts keep each run within five minutes. They are listed in the
+table below.
+
+.. table:: Cuts of the state space
+
+   ========================  ===================================================
+   Cut                       Effect on the checks
+   ========================  ===================================================
+   one fault per run         two faults in a run are checked for safety only
+   reset at zero only        none, the placement of zero is dead state
+   idle fields undefined     none, the fields are never read in those states
+   symmetry of the places    none, the two places of a pool are interchangeable
+   ========================  ===================================================
+
+One fault per run is the only cut that leaves behaviour out. A fault is a
+reset of either node or a peer disable by either node. Each fault case
+of section 14.4, and each fault copy, needs a single reset or none. After a
+fault the flow recovers under unbounded loss and reordering, with the quiet
+time, RESYNC, the new INIT and its ACK all checked against the messages of
+the flow before. A second fault while the first is still being recovered from
+is left out. A run with two faults (``FAULTS_MAX`` set to 2) gives the same
+safety checks over any two faults, a reset and a disable in either order
+included, and its result is in the table of section 14.5. With one reset and one disable and the liveness
+check, the search ended after 4.2 million states in about 120 s, but the
+liveness check still had 971,198 states to decide when it was stopped at
+300 s.
+
+A reset places the receiver's zero at count 0 only, not at each of the 8
+count values against the messages in flight. Every message in flight at the reset is old against the node's quiet time, so it is
+dropped or has left the fabric before the node takes any message, and the
+receiver flow stays down until an INIT, whose ACK gives the sender its counts.
+No count of the new flow is therefore ever compared with one from before the
+reset, and the placement only multiplied the states.
+
+The receiver's freed count, reported sent count and reported backlog are
+undefined while its flow is down, because the INIT sets them before they are
+read. The ages of the messages in flight against a node are set to fresh when
+none of its quiet times is running (the node is active, and its sender is in
+INIT or UP or has no modelled flow), because each quiet time starts by marking every message in flight
+as old.
+
+The places of a pool form a scalarset, and the verifier is built with
+Rumur's heuristic symmetry reduction (``SYMMETRY`` in ``run_models`` turns it
+off). A state and the state with its two places swapped are one state.
+
+Three other cuts were not taken. The fabric already holds one unordered pool
+of 2 messages per direction. One place would leave out the overtaking of
+finding F3 and the held CREDIT beside the ACK of finding F1, and the pool
+bounds the messages of one kind in flight already. The count range of 8 is
+the smallest that finding F1 needs (section 14.3). The upstream queue of 0 or
+1 cell is the smallest that lets the reported backlog change, which the
+liveness failure of ``status_by_sent`` needs.

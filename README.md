@@ -312,15 +312,13 @@ reason.
   slot RAM bank reaches its 32 macros, and by 28 to 112 ps in the transmit
   flows, link transmit and credit scheduler. These rely on the buffers of
   layout, as in the traffic manager (`make synth`).
-- The message model has not completed a full run. Its two main runs found no
-  violation in over 12.8 million and 5.5 million states before their time
-  limits, on a shared machine with a load of 50 to 80, so `make model` fails
-  on them. The fault copies of findings F1 and F3 and of the quiet-time fault
-  M1 fail as they must, except `status_by_sent`, which can only fail on the
-  liveness property after a full run (the specification's section 14).
-- The reorder pipeline model has not completed a full run either (4.05
+- The message model places at most one fault (a reset or a peer disable) in
+  a run that checks the liveness property, so that each run completes within
+  five minutes. Two faults in one run are checked for safety only (the
+  specification's section 14.7).
+- The reorder pipeline model has not completed a full run (4.05
   million states, no violation, at its time limit), so `make model` fails on
-  it too. It leaves out repeated and stale arrivals and keeps the stash and
+  it. It leaves out repeated and stale arrivals and keeps the stash and
   output queue at 2 entries (the specification's section 10.8).
 - The reorder proof at two sources and a window of 4 proves the window count
   without a bound (PDR), and order, delivery once and no OUT_OF_WINDOW within
