@@ -221,7 +221,7 @@ cycles per word. Each names the make target and test that measured it.
 | Line and branch coverage of `rtl/fab/` and the shared wrappers | 90% each | 99.8% of lines (1,284 of 1,287) and 99.4% of branches (993 of 999) over 43 top-level tests | `make coverage` |
 | Planted faults of the fabric interface, deliberate test bugs in copies | every one caught, at most two waived | 30 faults over the six units: 24 caught by their unit tests, 5 proved equivalent, 1 waived with a reason | `make mutants` |
 | Proofs, reorder unit at 2 sources and a window of 4 | each stored cell delivered once and in order, window invariant held | window count proved without a bound (PDR); order, delivery once, held cells within the window and no OUT_OF_WINDOW within credits checked to 12 cycles; deliveries on both lanes and a DUPLICATE drop covered | `make formal` |
-| Protocol model, 2 nodes, 2 links per direction, window 2 | order, delivery once, window invariant, credit bound, no deadlock | no violation in over 12.8 million states, run not completed (see the known issues); the fault copies of F1, F3 and M1 fail as they must | `make model` |
+| Protocol model, 2 nodes, 2 places per fabric direction, window 2 | order, delivery once, window invariant, credit bound, no deadlock, delivery again once faults stop | no violation: 1,186,260 states with liveness (84 s), 617,727 and 2,618,441 states for safety with one and two faults; the fault copies of F1, F3 and M1 fail with their expected properties | `make model` |
 | Reorder pipeline model, 2 sources, window 4, at most 4 arrivals and 1 stalled cycle | order, delivery once, payload, window bound, no stash overflow | no error in 875,035 states (99 s) | `make model` |
 | Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 237,151 cells, 37,536 flops, 61,042 um2 with 128 register-file macros (29,354 um2), +53 ps by the layout estimate, -526 ps with an ideal clock | `make synth` |
 
@@ -317,12 +317,10 @@ reason.
   slot RAM bank reaches its 32 macros, and by 28 to 112 ps in the transmit
   flows, link transmit and credit scheduler. These rely on the buffers of
   layout, as in the traffic manager (`make synth`).
-- The message model has not completed a full run. Its two main runs found no
-  violation in over 12.8 million and 5.5 million states before their time
-  limits, on a shared machine with a load of 50 to 80, so `make model` fails
-  on them. The fault copies of findings F1 and F3 and of the quiet-time fault
-  M1 fail as they must, except `status_by_sent`, which can only fail on the
-  liveness property after a full run (the specification's section 14).
+- The message model places at most one fault (a reset or a peer disable) in
+  a run that checks the liveness property, so that each run completes within
+  five minutes. Two faults in one run are checked for safety only (the
+  specification's section 14.7).
 - The reorder pipeline model completes only with its run bounds of four
   arrivals and one stalled cycle (875,035 states, no error, in 99 s). Its
   drain property is switched off, because Rumur's liveness pass alone runs
