@@ -165,7 +165,8 @@ formal-long:
 # -----------------------------------------------------------------------------
 # Protocol model (not in CI)
 # -----------------------------------------------------------------------------
-# The fabric message model passes and each fault copy fails with its property.
+# The fabric message and reorder pipeline models pass, and each fault copy of
+# the message model fails with its property.
 model:
 	@status=0; \
 	formal/fab/run_models || status=1; \
