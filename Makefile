@@ -20,6 +20,10 @@ export TMPDIR  := /tmp
 .PHONY: check-tools lint lint-verilator lint-slang lint-checkers test elab synth synth-unit pnr \
         coverage formal formal-long model mutants clean
 
+# Runs both commands given, then fails if either failed, so that one block's
+# failure never hides the other block's results.
+run_both = status=0; $(1) || status=1; $(2) || status=1; exit $$status
+
 # -----------------------------------------------------------------------------
 # Tools on PATH
 # -----------------------------------------------------------------------------
@@ -153,10 +157,7 @@ coverage:
 # Every task of every proof file runs on its own, JOBS at a time, and any
 # result other than PASS fails the target.
 formal:
-	@status=0; \
-	formal/run formal formal || status=1; \
-	formal/run formal/fab formal-fab || status=1; \
-	exit $$status
+	@$(call run_both,formal/run formal formal,formal/run formal/fab formal-fab)
 
 # Proofs too long for every landing, run for a release.
 formal-long:
@@ -168,20 +169,13 @@ formal-long:
 # The fabric message and reorder pipeline models pass, and each fault copy of
 # the message model fails with its property.
 model:
-	@status=0; \
-	formal/fab/run_models || status=1; \
-	formal/fab/run_pipeline_model || status=1; \
-	exit $$status
+	@$(call run_both,formal/fab/run_models,formal/fab/run_pipeline_model)
 
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
-# Both blocks run, and either one failing fails the target.
 mutants:
-	@status=0; \
-	dv/mutants/run --block tm || status=1; \
-	dv/mutants/run --block fab || status=1; \
-	exit $$status
+	@$(call run_both,dv/mutants/run --block tm,dv/mutants/run --block fab)
 
 clean:
 	rm -rf build
