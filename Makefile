@@ -122,6 +122,7 @@ synth:
 	@$(SYNTH_RUN) product
 	@$(SYNTH_RUN) layout
 	@$(SYNTH_RUN) fab
+	@$(SYNTH_RUN) fab-layout
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module>"; exit 2; }
@@ -130,10 +131,17 @@ synth-unit:
 # -----------------------------------------------------------------------------
 # Layout, equivalence and gate-level test (not in CI)
 # -----------------------------------------------------------------------------
-# Fails when a layout figure misses its target or cannot be read. STEPS picks
-# some of synth, layout, report, equivalence and gates.
+# Lays out both blocks, and fails when a layout figure of either misses its
+# target or cannot be read. BLOCK picks one block (tm or fab), and STEPS some
+# of synth, layout, report, equivalence and gates.
+BLOCK          ?=
+
 pnr:
-	@$(PNR_RUN)
+ifeq ($(BLOCK),)
+	@$(call run_both,$(PNR_RUN) tm,$(PNR_RUN) fab)
+else
+	@$(PNR_RUN) $(BLOCK)
+endif
 
 # -----------------------------------------------------------------------------
 # Coverage
