@@ -29,12 +29,17 @@ module tb_top;
     );
 
 `ifndef ICK_FAB_NO_DUT
+    // The netlist of the gate-level run has its sizes fixed.
+`ifdef ICK_GATES
+    ick_fab dut (
+`else
     ick_fab #(
         .NUM_NODES(NN),
         .NUM_LINKS(NL),
         .WINDOW   (WINDOW),
         .DATA_W   (32)
     ) dut (
+`endif
         .clk            (clk),
         .rst_n          (vif.rst_n),
         .pclk           (pclk),
@@ -90,10 +95,28 @@ module tb_top;
     assign vif.pslverr   = 1'b0;
 `endif
 
+    // -------------------------------------------------------------------------
+    // Control outputs known after reset
+    // -------------------------------------------------------------------------
+    // The monitors sample two-state copies, so an unknown left by the reset,
+    // as in the netlist run from X, is caught here and fails the test.
+    always @(posedge clk)
+      if (vif.rst_n === 1'b1 &&
+          $isunknown({vif.tx_ready, vif.credit, vif.dest_up, vif.out_valid, vif.in_ready, vif.rx_valid}))
+        fail("tb_top", $sformatf("block %0d: control output unknown after reset: s_tx_ready %b m_credit %h m_dest_up %h m_link_valid %b s_link_ready %b m_rx_valid %b",
+                                 i, vif.tx_ready, vif.credit, vif.dest_up, vif.out_valid, vif.in_ready, vif.rx_valid));
+
+    always @(posedge pclk)
+      if (vif.presetn === 1'b1 && $isunknown({vif.pready, vif.pslverr}))
+        fail("tb_top", $sformatf("block %0d: APB control output unknown after reset: s_apb_pready %b s_apb_pslverr %b",
+                                 i, vif.pready, vif.pslverr));
+
     initial vifs_by_index[i] = vif;
   end
 
+  // The bound checkers look into the RTL, so the gate-level run leaves them out.
 `ifndef ICK_FAB_NO_DUT
+`ifndef ICK_GATES
   bind ick_fab ick_fab_checker #(
       .NUM_NODES(NUM_NODES),
       .NUM_LINKS(NUM_LINKS),
@@ -136,6 +159,7 @@ module tb_top;
       .s_apb_pready   (s_apb_pready),
       .s_apb_pslverr  (s_apb_pslverr)
   );
+`endif
 `endif
 
   // ---------------------------------------------------------------------------
