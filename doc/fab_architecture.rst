@@ -676,3 +676,88 @@ The worst path starts at ``rst_n``, which the unit's constraints time as an
 input that arrives a fifth of the period late and which reaches every flop's
 synchronous reset. In the block it comes from the registered copy beside the
 unit. The slowest path inside the unit is the 32-bit add of a counter.
+
+7. Layout
+=========
+
+7.1 Layout size
+---------------
+
+At product size the block synthesizes to 237,151 cells with 128 register-file
+macros (``make synth``), which is past the 40,000 cells up to which a block
+is laid out whole. It is therefore laid out at a reduced size that the
+specification's section 2 allows and that keeps every unit and the slot RAM
+macros. The sizes are listed below.
+
+.. table:: Layout size
+
+   ===========  =======  =======  ==========================================
+   Parameter    Product  Layout   Effect
+   ===========  =======  =======  ==========================================
+   NUM_NODES    32       8        8 flows each way, 100 counters instead of
+                                  340
+   NUM_LINKS    4        4        Every link path as at product size
+   WINDOW       256      128      Slot RAM of 1,024 x 33 in four banks of
+                                  4 macros each, 16 macros in all
+   DATA_W       32       32
+   ===========  =======  =======  ==========================================
+
+Fewer nodes take off most of the cells, because the window state, the
+credit scheduler's per-source state and the counters grow with the node
+count. With 32 nodes even a window of 16 synthesizes to 162,747 cells. At 8
+nodes the synthesis settings of the fabric build give the cell counts below.
+
+.. table:: Window sizes at 8 nodes
+
+   ======  ======  ======
+   WINDOW  Cells   Macros
+   ======  ======  ======
+   64      62,807  8
+   128     66,963  16
+   256     78,073  32
+   ======  ======  ======
+
+A window of 128 stays near 60,000 cells and keeps 4 macros behind each
+bank's read address. Below a slot RAM of 512 entries the banks are built
+from flops. The layout size synthesizes to 66,963 cells, 12,748 flip-flops
+and 12,868 um2, of which the 16 macros take 3,669 um2 (``make synth``, build
+``fab-layout``).
+
+The gate-level test runs on a netlist synthesized at product size, because
+the top-level testbench has the product widths of ``NUM_NODES`` and
+``NUM_LINKS``. The routed layout-size netlist is checked against the RTL by
+the equivalence checker instead.
+
+7.2 Figures
+-----------
+
+The layout figures below were measured by ``make pnr`` (``BLOCK=fab``) at the
+layout size, at 400 MHz on ASAP7, with the constraints of
+``syn/fab_constraints.sdc``.
+
+.. table:: Layout figures
+
+   ==========================================  ====================  ====================
+   Figure                                      Target                Result
+   ==========================================  ====================  ====================
+   Unrouted signal nets                        0                     0
+   Router DRC violations                       0                     0
+   Setup worst slack, WC                       0 ps or more          +338.39 ps
+   Setup worst slack, BC                       0 ps or more          +1,205.95 ps
+   Hold worst slack, WC                        0 ps or more          +68.26 ps
+   Hold worst slack, BC                        0 ps or more          +22.22 ps
+   Total negative slack, setup and hold,       0 ps                  0 ps
+   WC and BC
+   Standard cells, fillers excluded                                  107,932
+   Macros                                                            16
+   Core area                                                         43,054 um2
+   Equivalence of the routed netlist with      equivalent            equivalent, the 16
+   the RTL                                                           macros compared at
+                                                                     their pins
+   Gate-level ``fab_smoke`` from X, product    passes, control       passes, every
+   size                                        outputs known after   control output
+                                               reset                 known after reset
+   ==========================================  ====================  ====================
+
+The layout, figures, equivalence check and gate-level test took about 10
+minutes on 4 cores.
