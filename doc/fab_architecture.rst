@@ -694,8 +694,8 @@ macros. The sizes are listed below.
    ===========  =======  =======  ==========================================
    Parameter    Product  Layout   Effect
    ===========  =======  =======  ==========================================
-   NUM_NODES    32       8        8 flows each way, 100 counters instead of
-                                  340
+   NUM_NODES    32       8        Per-node state for 8 nodes, 100 counters
+                                  instead of 340
    NUM_LINKS    4        4        Every link path as at product size
    WINDOW       256      128      Slot RAM of 1,024 x 33 in four banks of
                                   4 macros each, 16 macros in all
