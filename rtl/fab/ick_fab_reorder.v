@@ -366,12 +366,16 @@ module ick_fab_reorder #(
 
   assign second_pick = first_from(second_ok, src1 + 1'b1);
 
+  wire [       L-1:0] pick_valid_next = {pair1 || pick2, pick1};
+  wire [L*NODE_W-1:0] pick_src_next = {pair1 ? src1 : src2, src1};
+  wire [ L*SEQ_W-1:0] pick_seq_next = {pair1 ? (expected1 + 1'b1) : expected2, expected1};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pick_reg_valid <= {L{1'b0}};
       pick_ptr_reg   <= {NODE_W{1'b0}};
     end else begin
-      pick_reg_valid <= {pair1 || pick2, pick1};
+      pick_reg_valid <= pick_valid_next;
       if (pick2) begin
         pick_ptr_reg <= src2 + 1'b1;
       end else if (pick1) begin
@@ -381,10 +385,8 @@ module ick_fab_reorder #(
   end
 
   always @(posedge clk) begin
-    pick_reg_src[0+:NODE_W]      <= src1;
-    pick_reg_seq[0+:SEQ_W]       <= expected1;
-    pick_reg_src[NODE_W+:NODE_W] <= pair1 ? src1 : src2;
-    pick_reg_seq[SEQ_W+:SEQ_W]   <= pair1 ? (expected1 + 1'b1) : expected2;
+    pick_reg_src <= pick_src_next;
+    pick_reg_seq <= pick_seq_next;
   end
 
   // ===========================================================================
@@ -602,21 +604,23 @@ module ick_fab_reorder #(
   wire    [              BANKS-1:0] bank_fwd_hit;
   wire    [      BANKS*ENTRY_W-1:0] bank_fwd_entry;
   wire    [      BANKS*ENTRY_W-1:0] bank_rd_entry;
-  reg     [              BANKS-1:0] bank_rd_en;
-  reg     [        BANKS*ROW_W-1:0] bank_rd_row;
+  reg     [              BANKS-1:0] bank_rd_en_next;
+  reg     [        BANKS*ROW_W-1:0] bank_rd_row_next;
   reg                               ready_next;
 
   integer                           r_lane;
   integer                           q_lane;
 
+  // The reads of the picks are decoded a stage early and registered in the
+  // banks beside the pick registers, so the RAM addresses start at flops.
   always @(*) begin
-    bank_rd_en  = {BANKS{1'b0}};
-    bank_rd_row = {(BANKS * ROW_W) {1'b0}};
+    bank_rd_en_next  = {BANKS{1'b0}};
+    bank_rd_row_next = {(BANKS * ROW_W) {1'b0}};
     for (r_lane = 0; r_lane < L; r_lane = r_lane + 1) begin
-      if (pick_reg_valid[r_lane]) begin
-        bank_rd_en[pick_reg_seq[r_lane*SEQ_W+:BANK_W]] = 1'b1;
-        bank_rd_row[pick_reg_seq[r_lane*SEQ_W+:BANK_W]*ROW_W+:ROW_W] =
-            row_of(pick_reg_src[r_lane*NODE_W+:NODE_W], pick_reg_seq[r_lane*SEQ_W+:WINDOW_W]);
+      if (pick_valid_next[r_lane]) begin
+        bank_rd_en_next[pick_seq_next[r_lane*SEQ_W+:BANK_W]] = 1'b1;
+        bank_rd_row_next[pick_seq_next[r_lane*SEQ_W+:BANK_W]*ROW_W+:ROW_W] =
+            row_of(pick_src_next[r_lane*NODE_W+:NODE_W], pick_seq_next[r_lane*SEQ_W+:WINDOW_W]);
       end
     end
   end
@@ -646,8 +650,8 @@ module ick_fab_reorder #(
             arrival_data[DATA_W+:DATA_W], arrival_eop[1], arrival_data[0+:DATA_W], arrival_eop[0]
           }),
           .count_next(stash_count_next[bank*STASH_COUNT_W+:STASH_COUNT_W]),
-          .rd_en(bank_rd_en[bank]),
-          .rd_row(bank_rd_row[bank*ROW_W+:ROW_W]),
+          .rd_en_next(bank_rd_en_next[bank]),
+          .rd_row_next(bank_rd_row_next[bank*ROW_W+:ROW_W]),
           .fwd_hit(bank_fwd_hit[bank]),
           .fwd_entry(bank_fwd_entry[bank*ENTRY_W+:ENTRY_W]),
           .rd_entry(bank_rd_entry[bank*ENTRY_W+:ENTRY_W])
