@@ -56,6 +56,7 @@ module ick_fab_tx_flow #(
   localparam AVAIL_W = ROOM_W + 1;
   localparam [AVAIL_W-1:0] CELLS_ONE = 1;
   localparam [AVAIL_W-1:0] CELLS_TWO = 2;
+  localparam [NUM_NODES-1:0] FIRST_HOT = 1;
 
   // ===========================================================================
   // Shared time base
@@ -72,12 +73,13 @@ module ick_fab_tx_flow #(
   // ===========================================================================
   // Lane registers
   // ===========================================================================
-  reg  [       LANES-1:0] ready_reg;
-  reg  [       LANES-1:0] lane_valid_reg;
-  reg  [LANES*NODE_W-1:0] lane_dest_reg;
-  reg  [       LANES-1:0] lane_eop_reg;
-  reg  [LANES*DATA_W-1:0] lane_data_reg;
-  wire [       LANES-1:0] taken = s_tx_valid & ready_reg;
+  reg  [          LANES-1:0] ready_reg;
+  reg  [          LANES-1:0] lane_valid_reg;
+  reg  [   LANES*NODE_W-1:0] lane_dest_reg;
+  reg  [LANES*NUM_NODES-1:0] lane_hot_reg;
+  reg  [          LANES-1:0] lane_eop_reg;
+  reg  [   LANES*DATA_W-1:0] lane_data_reg;
+  wire [          LANES-1:0] taken = s_tx_valid & ready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) lane_valid_reg <= {LANES{1'b0}};
@@ -88,6 +90,17 @@ module ick_fab_tx_flow #(
     lane_dest_reg <= s_tx_dest;
     lane_eop_reg  <= s_tx_eop;
     lane_data_reg <= s_tx_data;
+  end
+
+  // The destination is also kept one-hot, so that the policing reads its
+  // flow through an AND-OR rather than a decode and a 32-way mux.
+  integer hot_lane;
+
+  always @(posedge clk) begin
+    for (hot_lane = 0; hot_lane < LANES; hot_lane = hot_lane + 1) begin
+      lane_hot_reg[hot_lane*NUM_NODES+:NUM_NODES] <=
+          FIRST_HOT << s_tx_dest[hot_lane*NODE_W+:NODE_W];
+    end
   end
 
   // ===========================================================================
@@ -160,6 +173,7 @@ module ick_fab_tx_flow #(
       .now             (now_reg),
       .lane_valid      (lane_valid_reg),
       .lane_dest       (lane_dest_reg),
+      .lane_dest_hot   (lane_hot_reg),
       .lane_sent       (lane_sent),
       .lane_kind       (lane_kind),
       .lane_seq        (lane_seq),

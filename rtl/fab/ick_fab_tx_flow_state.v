@@ -15,6 +15,7 @@ module ick_fab_tx_flow_state #(
     input  wire [                            TIME_W-1:0] now,
     input  wire [                    `ICK_FAB_LANES-1:0] lane_valid,
     input  wire [             `ICK_FAB_LANES*NODE_W-1:0] lane_dest,
+    input  wire [          `ICK_FAB_LANES*NUM_NODES-1:0] lane_dest_hot,
     output reg  [                    `ICK_FAB_LANES-1:0] lane_sent,
     output reg  [`ICK_FAB_LANES*`ICK_FAB_TX_EVENT_W-1:0] lane_kind,
     output reg  [            `ICK_FAB_LANES*COUNT_W-1:0] lane_seq,
@@ -37,6 +38,7 @@ module ick_fab_tx_flow_state #(
   localparam [COUNT_W-1:0] HALF_RANGE = {1'b1, {(COUNT_W - 1) {1'b0}}};
 
   integer                         lane;
+  integer                         index;
 
   // ===========================================================================
   // Flow registers, gathered from the flows below
@@ -63,10 +65,17 @@ module ick_fab_tx_flow_state #(
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       dest[lane]       = lane_dest[lane*NODE_W+:NODE_W];
-      lane_state[lane] = state_all[dest[lane]*STATE_W+:STATE_W];
-      lane_limit[lane] = limit_all[dest[lane]*COUNT_W+:COUNT_W];
-      lane_count[lane] = sent_all[dest[lane]*COUNT_W+:COUNT_W];
-      credits[lane]    = lane_limit[lane] - lane_count[lane];
+      lane_state[lane] = {STATE_W{1'b0}};
+      lane_limit[lane] = {COUNT_W{1'b0}};
+      lane_count[lane] = {COUNT_W{1'b0}};
+      for (index = 0; index < NUM_NODES; index = index + 1) begin
+        if (lane_dest_hot[lane*NUM_NODES+index]) begin
+          lane_state[lane] = lane_state[lane] | state_all[index*STATE_W+:STATE_W];
+          lane_limit[lane] = lane_limit[lane] | limit_all[index*COUNT_W+:COUNT_W];
+          lane_count[lane] = lane_count[lane] | sent_all[index*COUNT_W+:COUNT_W];
+        end
+      end
+      credits[lane] = lane_limit[lane] - lane_count[lane];
     end
     same_dest = lane_valid[0] && (dest[0] == dest[1]);
 

@@ -31,6 +31,7 @@ module ick_fab_tx_flow_status #(
 
   localparam LANES = `ICK_FAB_LANES;
   localparam STATE_W = `ICK_FAB_TX_STATE_W;
+  localparam [NUM_NODES-1:0] FIRST_HOT = 1;
 
   integer                           lane;
   integer                           flow_index;
@@ -51,6 +52,7 @@ module ick_fab_tx_flow_status #(
   reg                               report_valid_reg;
   reg     [             NODE_W-1:0] report_dest_reg;
   reg     [          BACKLOG_W-1:0] report_cells_reg;
+  reg     [          NUM_NODES-1:0] report_hot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) report_valid_reg <= 1'b0;
@@ -60,10 +62,24 @@ module ick_fab_tx_flow_status #(
   always @(posedge clk) begin
     report_dest_reg  <= s_backlog_dest;
     report_cells_reg <= s_backlog_cells;
+    report_hot_reg   <= FIRST_HOT << s_backlog_dest;
   end
 
-  wire [BACKLOG_W-1:0] report_old = backlog_all[report_dest_reg*BACKLOG_W+:BACKLOG_W];
-  wire [BACKLOG_W-1:0] report_last = last_backlog_all[report_dest_reg*BACKLOG_W+:BACKLOG_W];
+  // The flow's backlogs are read through the one-hot copy of the destination
+  reg [BACKLOG_W-1:0] report_old;
+  reg [BACKLOG_W-1:0] report_last;
+
+  always @* begin
+    report_old  = {BACKLOG_W{1'b0}};
+    report_last = {BACKLOG_W{1'b0}};
+    for (flow_index = 0; flow_index < NUM_NODES; flow_index = flow_index + 1) begin
+      if (report_hot_reg[flow_index]) begin
+        report_old  = report_old | backlog_all[flow_index*BACKLOG_W+:BACKLOG_W];
+        report_last = report_last | last_backlog_all[flow_index*BACKLOG_W+:BACKLOG_W];
+      end
+    end
+  end
+
   // Both differences are formed at once, and the borrow picks one
   wire [BACKLOG_W:0] report_rise = {1'b0, report_cells_reg} - {1'b0, report_last};
   wire [BACKLOG_W-1:0] report_fall = report_last - report_cells_reg;
