@@ -63,6 +63,7 @@ module ick_fab_credit_sched #(
   localparam [OCC_W-1:0] WINDOW_ROOM = WINDOW;
   localparam [COUNT_W-1:0] HALF_RANGE = 1 << (COUNT_W - 1);
   localparam [AGE_W-1:0] RESYNC_HOLD = 2;
+  localparam [NUM_NODES-1:0] FIRST_HOT = 1;
 
   integer                           source;
   integer                           lane;
@@ -216,10 +217,23 @@ module ick_fab_credit_sched #(
   // ===========================================================================
   reg stage_valid_reg;
   reg [NODE_W-1:0] stage_src_reg;
+  reg [NUM_NODES-1:0] stage_hot_reg;
   reg [TOKEN_W-1:0] tokens_reg;
 
   wire [DEPTH_W-1:0] token_cells = tokens_reg[TOKEN_W-1:FRAC_W];
-  wire [QUANTUM_W-1:0] stage_size = size_reg[stage_src_reg*QUANTUM_W+:QUANTUM_W];
+  reg [QUANTUM_W-1:0] stage_size;
+  integer stage_index;
+
+  // The grant stage reads its source through the one-hot copy
+  always @* begin
+    stage_size = {QUANTUM_W{1'b0}};
+    for (stage_index = 0; stage_index < NUM_NODES; stage_index = stage_index + 1) begin
+      if (stage_hot_reg[stage_index]) begin
+        stage_size = stage_size | size_reg[stage_index*QUANTUM_W+:QUANTUM_W];
+      end
+    end
+  end
+
   wire tokens_short = token_cells < {{(DEPTH_W - QUANTUM_W) {1'b0}}, stage_size};
   wire [QUANTUM_W-1:0] grant_cells = !stage_valid_reg ? {QUANTUM_W{1'b0}} :
       tokens_short ? token_cells[QUANTUM_W-1:0] : stage_size;
@@ -276,8 +290,7 @@ module ick_fab_credit_sched #(
       ((eligible_reg & positive) == {NUM_NODES{1'b0}});
 
   always @* begin
-    stage_mask = {NUM_NODES{1'b0}};
-    stage_mask[stage_src_reg] = stage_valid_reg;
+    stage_mask = stage_hot_reg & {NUM_NODES{stage_valid_reg}};
   end
 
   ick_fab_credit_sched_pick #(
@@ -296,10 +309,12 @@ module ick_fab_credit_sched #(
     if (!rst_n) begin
       stage_valid_reg  <= 1'b0;
       stage_src_reg    <= {NODE_W{1'b0}};
+      stage_hot_reg    <= FIRST_HOT;
       pick_pointer_reg <= {NODE_W{1'b0}};
     end else begin
       stage_valid_reg <= pick_valid;
       stage_src_reg   <= pick_src;
+      stage_hot_reg   <= FIRST_HOT << pick_src;
       if (pick_valid) pick_pointer_reg <= pick_src + 1'b1;
     end
   end
@@ -481,7 +496,7 @@ module ick_fab_credit_sched #(
             (drop_cause[lane*DROP_W+:DROP_W] == `ICK_FAB_DROP_FLOW_DOWN))
           request_here = 1'b1;
       end
-      grant_here = grant_valid && (stage_src_reg == source[NODE_W-1:0]);
+      grant_here = grant_valid && stage_hot_reg[source];
       granted_here = grant_here ? grant_cells : {QUANTUM_W{1'b0}};
       status_here = (init_taken || update_taken) && (status_src_reg == source[NODE_W-1:0]);
       init_here = init_taken && (status_src_reg == source[NODE_W-1:0]);
