@@ -161,6 +161,12 @@ than ``SENT``. When both lanes go to one destination and lane 0 is sent, lane
 credit left lane 1 is dropped for NO_CREDIT. A lane that is not sent reports
 NO_CREDIT when its flow is UP and FLOW_DOWN otherwise.
 
+The destination of each lane is registered twice when the cell is accepted,
+in binary and one-hot. The flow state, ``LIMIT`` and ``SENT`` of a lane are
+read through the one-hot copy with an AND-OR, because the decode of the
+binary copy, with a fanout of 32, left too little of the cycle for the
+subtraction, the compares and the queue write in link transmit behind them.
+
 A CREDIT on ``credit_in_*`` in cycle ``t`` is registered on entry, updates
 the flow at the end of ``t+1`` and counts for cells policed from ``t+2`` on.
 The register is there because the limit compare behind the 32-way
@@ -242,6 +248,8 @@ in the next cycle, so a STATUS loaded two cycles after the report carries it.
 The events below raise a STATUS request for a flow that is not DOWN. Each is
 found in the cycle after its cause and registered, because the mux, subtract
 and compare fill that cycle, and it raises the request in the cycle after.
+The backlog report's destination is registered in binary and one-hot, and
+the flow's backlog and last backlog are read through the one-hot copy.
 
 * A backlog report moves the backlog between zero and non-zero.
 * A backlog report is at least ``cfg_status_step`` away from the backlog of
@@ -420,16 +428,30 @@ The state of the unit at product size is listed below.
    Stored counts               32 x 9 bits         Flops
    Loss timers                 32 x 18 bits        Flops (armed, expired, arm time)
    Head bits                   32 x 4 bits         Flops
-   Slot RAM                    4 x 2,048 x 33      ``ick_ram_1r1w``, one per bank
+   Slot RAM                    4 x 2,048 x 33      ``ick_ram_1r1w``, four parts of 512 rows per
+                                                   bank
    Stashes                     4 x 8 x 44 bits     Flops
    Output queue                4 x 76 bits         Flops
    ==========================  ==================  ==============================================
 
 The head bits are read from each map turned to its ``expected``, four bits
 per source, so no search over a map is made. The release choice is two
-round-robin picks over 32 registered bits. The known-sent boundary is the
-deepest path: the source of a flush or an arrival selects ``expected`` or
-``known`` and three 16-bit comparisons follow.
+round-robin picks over 32 registered bits.
+
+Each bank's RAM is split by the top two row bits into four ``ick_ram_1r1w``
+parts of 512 rows, eight macros each. The reads of the two picks are decoded
+from the release choice's next state and registered in the bank, beside the
+pick registers, in five copies: one for the stash lookup and one per part.
+Each part's copy drives only its own eight macros, and the copies are kept
+apart in synthesis. The read stays in the cycle after the pick, so the
+stages and latencies of the specification's reorder pipeline are unchanged.
+A registered one-hot select, loaded with the read, picks the part's data.
+
+The release choice is the deepest path. It runs from the pick registers
+through the head bits, the first pick and its ``expected``, the second pick
+from another bank, and the update of ``expected``, the map and the stored
+count of both sources. It misses 400 MHz with an ideal clock, as section 7
+gives.
 
 5. Credit scheduler
 ===================
@@ -486,16 +508,17 @@ sees every event that has reached the unit. The two stages are listed below.
    Pick       Candidates are ``eligible_reg``, a positive deficit and not the
               source in the grant stage, with at least one cell in the bucket.
               A round-robin pick registers the source.
-   Grant      ``g = min(size_reg[s], tokens / 256)`` from a 32-way mux and one
-              compare. ``g`` is subtracted from the deficit, demand, room and
-              bucket and added to ``GRANTED`` of the source, and its count
+   Grant      ``g = min(size_reg[s], tokens / 256)`` from a one-hot select and
+              one compare. ``g`` is subtracted from the deficit, demand, room
+              and bucket and added to ``GRANTED`` of the source, and its count
               CREDIT is marked.
    =========  ================================================================
 
-The grant path starts at the grant-stage source register, runs through the
-size mux, the minimum with the bucket, the demand subtraction of every
-source and its minimum with quantum and room, and ends at ``size_reg`` and
-``eligible_reg``. The STATUS path of section 5.3 ends at the same registers.
+The grant-stage source is registered in binary and one-hot. The grant path
+starts at the one-hot copy, runs through the size select, the minimum with
+the bucket, the demand subtraction of every source and its minimum with
+quantum and room, and ends at ``size_reg`` and ``eligible_reg``. The STATUS
+path of section 5.3 ends at the same registers.
 Its size is formed once from the new demand and then limited by the room of
 each source, so the STATUS decision only selects between two sizes at the
 end.
@@ -540,26 +563,27 @@ leaves free.
 -------------
 
 The unit alone at product size meets 400 MHz on the ASAP7 slow corner. Its
-figures are listed below.
+figures, measured by ``make synth-unit``, are listed below.
 
 .. table:: Credit scheduler synthesis
 
    ==============================  ==============================
    Figure                          Value
    ==============================  ==============================
-   Cells                           26,454
-   Flip-flops                      3,768
-   Area                            3,517 um2
+   Cells                           26,407
+   Flip-flops                      3,800
+   Area                            3,512 um2
    Worst slack, layout estimate    6 ps
-   Worst slack, ideal clock        31 ps
-   Worst path                      ``stage_src_reg`` and
-                                   ``status_src_reg`` to
+   Worst slack, ideal clock        42 ps
+   Worst path, ideal clock         ``cfg_rate`` port to
+                                   ``tokens_reg``
+   Latest path, layout estimate    ``stage_hot_reg`` to
                                    ``eligible_reg``
    ==============================  ==============================
 
 Synthesis trades the spare time of a loose clock for area, so the small slack
 is not a limit. By its own estimate a build for speed would leave about
-1.1 ns.
+1.2 ns.
 
 6. Registers
 ============
@@ -676,3 +700,91 @@ The worst path starts at ``rst_n``, which the unit's constraints time as an
 input that arrives a fifth of the period late and which reaches every flop's
 synchronous reset. In the block it comes from the registered copy beside the
 unit. The slowest path inside the unit is the 32-bit add of a counter.
+
+7. Timing
+=========
+
+7.1 Measurement
+---------------
+
+The block is synthesized for 400 MHz on the ASAP7 RVT slow-corner libraries.
+``make synth`` builds it at product size with ``syn/fab_constraints.sdc``
+(the fabric build), and ``make synth-unit UNIT=<module>
+RTL_LIST=rtl/fab/ick_fab.f`` builds one unit alone with ``syn/unit.sdc``. Each
+build gives two worst slacks. The layout estimate times the netlist with the
+wires, buffers and clock tree that layout adds. The ideal-clock slack times
+the netlist as synthesized, with no buffer on any net, so a net with a large
+fanout is slow there. Synthesis sizes the whole build against the layout
+estimate, so the ideal-clock slack of a unit in the fabric build can move by
+about 100 ps when only another unit changes.
+
+7.2 Fabric build
+----------------
+
+The figures of the fabric build, measured by ``make synth``, are listed
+below.
+
+.. table:: Fabric build
+
+   ==============================  ================================================
+   Figure                          Value
+   ==============================  ================================================
+   Cells                           233,293, 128 macros among them
+   Flip-flops                      38,612
+   Area                            60,865 um2, 29,354 um2 of it macros
+   Worst slack, layout estimate    +73 ps
+   Worst slack, ideal clock        -425 ps
+   Worst path, ideal clock         ``u_reorder.pick_reg_valid`` to
+                                   ``u_reorder.stored_reg``, the release choice
+   ==============================  ================================================
+
+The worst ideal-clock slack of the paths that end in each unit is listed
+below, from the same build.
+
+.. table:: Ideal-clock slack per unit, fabric build
+
+   ======================  ===========  ==============================================
+   Unit                    Slack        Path
+   ======================  ===========  ==============================================
+   ``u_tx_flow``           +18 ps       Flow state to the STATUS output register
+   ``u_link_tx``           +98 ps       ``u_tx_flow.lane_hot_reg`` through the
+                                        policing to the cell queue
+   ``u_link_rx``           +1,046 ps    FIFO head to the CREDIT entry register
+   ``u_reorder``           -425 ps      Release choice to the stored counts
+   ``u_credit_sched``      +96 ps       STATUS source to ``eligible_reg``
+   ``u_registers``         +744 ps      32-bit add of a counter
+   ======================  ===========  ==============================================
+
+7.3 Unit builds
+---------------
+
+The units with the least margin were also built alone. Their figures,
+measured by ``make synth-unit``, are listed below. The credit scheduler's
+figures are those of section 5.5.
+
+.. table:: Unit builds
+
+   =====================  ========  ======  =========  ========  ========  ===================================
+   Unit                   Cells     Flops   Area       Estimate  Ideal     Worst path, ideal clock
+                                            (um2)      (ps)      clock
+                                                                 (ps)
+   =====================  ========  ======  =========  ========  ========  ===================================
+   ick_fab_tx_flow        26,946    5,318   3,869      +24       +170      ``lane_hot_reg`` to ``sent_reg``
+   ick_fab_link_tx        3,694     896     552        +740      +544      ``cfg_link_enable`` port to
+                                                                           ``word_reg``
+   ick_fab_reorder        108,580   14,635  44,148     +13       -394      ``pick_reg_valid`` to
+                                                                           ``stored_reg``
+   ick_fab_credit_sched   26,407    3,800   3,512      +6        +42       ``cfg_rate`` port to ``tokens_reg``
+   =====================  ========  ======  =========  ========  ========  ===================================
+
+7.4 Release choice
+------------------
+
+The release choice of the reorder unit (section 4.2) meets 400 MHz by the
+layout estimate but misses it with an ideal clock, by 425 ps in the fabric
+build and 394 ps alone. Most of the miss is in the nets that carry the two
+picks to the state of all 32 sources, which layout buffers. Picks kept
+one-hot throughout gained about 40 ps with an ideal clock alone but lost
+58 ps of the fabric build's layout estimate, so they were not kept. Closing
+the path with an ideal clock needs the release split over two cycles, which
+changes the reorder pipeline of the Interface Specification and its model.
