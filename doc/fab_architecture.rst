@@ -795,7 +795,7 @@ changes the reorder pipeline of the Interface Specification and its model.
 8.1 Layout size
 ---------------
 
-At product size the block synthesizes to 237,151 cells with 128 register-file
+At product size the block synthesizes to 233,293 cells with 128 register-file
 macros (``make synth``), which is past the 40,000 cells up to which a block
 is laid out whole. It is therefore laid out at a reduced size that the
 specification's section 2 allows and that keeps every unit and the slot RAM
@@ -816,7 +816,7 @@ macros. The sizes are listed below.
 
 Fewer nodes take off most of the cells, because the window state, the
 credit scheduler's per-source state and the counters grow with the node
-count. With 32 nodes even a window of 16 synthesizes to 162,747 cells. At 8
+count. With 32 nodes even a window of 16 synthesizes to 161,728 cells. At 8
 nodes the synthesis settings of the fabric build give the cell counts below.
 
 .. table:: Window sizes at 8 nodes
@@ -824,16 +824,16 @@ nodes the synthesis settings of the fabric build give the cell counts below.
    ======  ======  ======
    WINDOW  Cells   Macros
    ======  ======  ======
-   64      62,807  8
-   128     66,963  16
-   256     78,073  32
+   64      62,230  8
+   128     66,511  16
+   256     78,358  32
    ======  ======  ======
 
 A window of 128 stays near 60,000 cells and keeps 4 macros behind each
 bank's read address. Below a slot RAM of 512 entries the banks are built
-from flops. The layout size synthesizes to 66,963 cells, 12,748 flip-flops
-and 12,868 um2, of which the 16 macros take 3,669 um2 (``make synth``, build
-``fab-layout``).
+from flops. The layout size synthesizes to 66,511 cells, 12,846 flip-flops
+and 12,892 um2, of which the 16 macros take 3,669 um2, and meets 400 MHz by
+the layout estimate with +6 ps (``make synth``, build ``fab-layout``).
 
 The gate-level test runs on a netlist synthesized at product size, because
 the top-level testbench has the product widths of ``NUM_NODES`` and
@@ -854,15 +854,15 @@ layout size, at 400 MHz on ASAP7, with the constraints of
    ==========================================  ====================  ====================
    Unrouted signal nets                        0                     0
    Router DRC violations                       0                     0
-   Setup worst slack, WC                       0 ps or more          +338.39 ps
-   Setup worst slack, BC                       0 ps or more          +1,205.95 ps
-   Hold worst slack, WC                        0 ps or more          +68.26 ps
-   Hold worst slack, BC                        0 ps or more          +22.22 ps
+   Setup worst slack, WC                       0 ps or more          +351.49 ps
+   Setup worst slack, BC                       0 ps or more          +1,223.90 ps
+   Hold worst slack, WC                        0 ps or more          +62.28 ps
+   Hold worst slack, BC                        0 ps or more          +19.78 ps
    Total negative slack, setup and hold,       0 ps                  0 ps
    WC and BC
-   Standard cells, fillers excluded                                  107,932
+   Standard cells, fillers excluded                                  108,046
    Macros                                                            16
-   Core area                                                         43,054 um2
+   Core area                                                         43,155 um2
    Equivalence of the routed netlist with      equivalent            equivalent, the 16
    the RTL                                                           macros compared at
                                                                      their pins
@@ -871,5 +871,6 @@ layout size, at 400 MHz on ASAP7, with the constraints of
                                                reset                 known after reset
    ==========================================  ====================  ====================
 
-The layout, figures, equivalence check and gate-level test took about 10
-minutes on 4 cores.
+The two syntheses, layout, figures, equivalence check and gate-level test
+took 4.4 minutes on 4 cores, of which the layout took 2.3 minutes and the
+equivalence check 43 s.
