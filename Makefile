@@ -139,11 +139,9 @@ pnr:
 # Coverage
 # -----------------------------------------------------------------------------
 # Each block is measured on its own rtl/ files. The fabric interface is
-# measured over its top-level tests, which reach every unit, except the
-# four-block system runs, which the coverage simulator does not pass (see the
-# fabric verification plan).
+# measured over its top-level tests, which reach every unit.
 FAB_COVERAGE_TESTS = $(shell tools/run_tests --list 'dv/fab/tb/*' | grep -v '^xfail' | \
-                       awk '$$3 !~ /^fab_system/ { print $$1 "/" $$3 }' | sort -u)
+                       awk '{ print $$1 "/" $$3 }' | sort -u)
 
 coverage:
 	@echo "coverage: traffic manager"

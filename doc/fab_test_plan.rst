@@ -68,6 +68,15 @@ its check error set, repeat a control message with a delay of its own, take a
 link down (losing what is in flight on it) and apply directed faults that
 drop or delay chosen messages by type, flow, sequence number and flag.
 
+A block becomes active a quiet time after the write that enables it is
+served, and the served cycle lies somewhere inside the APB transfer. The port
+agent therefore offers no new link word from the start of the transfer plus
+the quiet time less 8 cycles to its end plus the quiet time plus 4 cycles,
+and the model takes the block as active from the end of that span. A write of
+``PEER_ENABLE`` or ``NODE_CONTROL`` that stops flows holds the link words back
+in the same way, from 8 cycles before the transfer to 3 cycles after it. A
+held word waits as behind a link that is not ready.
+
 The upstream of a block holds a queue and a credit counter per destination.
 It counts one credit per ``m_credit`` pulse, discards its credits when
 ``m_dest_up`` falls, and presents a cell only with a credit, holding it until
@@ -304,10 +313,7 @@ Line and branch coverage of ``rtl/fab/`` is taken by ``make coverage`` over
 the top-level tests under Verilator, with the design alone instrumented. The
 unit testbenches are not rebuilt for coverage, because their size variants
 would cost one build each and the top-level tests already reach every unit.
-The four-block system runs are left out of the coverage runs: under
-Verilator the model of one node sees that node's ACK before it has taken the
-INIT that caused it, at the edge of the node's activation, while the same
-runs pass in the simulator.
+The four-block system runs are included and add one build.
 
 The runs ``fab_smoke`` seed 3 and ``fab_random`` seed 5 start from a random
 state of the block (the runner's ``twostate`` option). The block runs at

@@ -192,6 +192,8 @@ class fab_port;
   word_t             out_last    [NL];
   bit                out_shown   [NL];
   longint            active_from;
+  longint            hold_from;
+  longint            hold_until;
 
   function new(virtual ick_fab_if vif, string name, fab_cfg cfg, fab_fabric fabric,
                fab_scoreboard sb, int end_id);
@@ -213,6 +215,8 @@ class fab_port;
     hot_dest    = -1;
     hold_backlog = 0;
     active_from  = -1;
+    hold_from    = 0;
+    hold_until   = 0;
     foreach (out_shown[l]) out_shown[l] = 0;
     foreach (link_up[l]) begin
       link_up[l]    = 1;
@@ -239,9 +243,16 @@ class fab_port;
   endfunction
 
   // The node is taken as active from a few cycles after the write that
-  // enabled it, plus the quiet time, so tests keep words away from the edge.
+  // enabled it, plus the quiet time. The write is served at a core cycle
+  // inside the APB transfer that the testbench cannot see, so no link word is
+  // offered between the earliest and the latest cycle the node can become
+  // active.
   function bit active();
     return active_from >= 0 && now >= active_from;
+  endfunction
+
+  function bit in_held();
+    return now >= hold_from && now < hold_until;
   endfunction
 
   function int backlog_of(int d);

@@ -71,11 +71,14 @@ function void fab_port::drive();
 
   // links; a link taken down loses what is on its way to it
   for (int l = 0; l < NL; l++) begin
+    bit held = in_held();
     if (fabric.link_ok[end_id][l] != link_up[l]) fabric.set_link(end_id, l, link_up[l]);
     vif.link_up[l]   <= link_up[l];
     vif.out_ready[l] <= link_up[l] && chance(p_link_ready);
+    // a word held back waits as behind a link that is not ready
+    if (held && !in_offered[l] && fabric.head(end_id, l, f)) fabric.stalled(end_id, l);
     // a word once offered is held until taken, however late it gets
-    if (link_up[l] && (in_offered[l] || fabric.expire(end_id, l)) && fabric.head(end_id, l, f)) begin
+    if (link_up[l] && (in_offered[l] || (!held && fabric.expire(end_id, l))) && fabric.head(end_id, l, f)) begin
       in_offered[l] = 1;
       vif.in_valid[l] <= 1;
       vif.in_word[l]  <= f.word;
@@ -275,18 +278,35 @@ class fab_env;
     if (enable) enable_dut(i);
   endtask
 
+  // The enable acts two cycles after the write is served, which is between
+  // the start and the end of the transfer, and the node is active a quiet
+  // time later.
   task enable_dut(int i);
     fab_port p = ports[i];
     p.apb.write(R_NODE_CONTROL, 1);
     p.active_from = now + p.cfg.quiet + 4;
+    p.hold_from   = p.apb.started_at + p.cfg.quiet - 8;
+    p.hold_until  = p.active_from;
   endtask
 
   task disable_dut(int i);
     fab_port p = ports[i];
+    hold_links(i);
     p.apb.write(R_NODE_CONTROL, 0);
+    cycles(3);
     p.active_from = -1;
     sb.flush_node(p.cfg.node_id);
     for (int s = 0; s < NN; s++) models[i].rx_flow_down(s);
+    p.hold_until = now;
+  endtask
+
+  // No link word is offered to a block from here until hold_until is set,
+  // so words taken before the hold have left its link FIFOs before a
+  // configuration write can be served
+  task hold_links(int i);
+    ports[i].hold_from  = now;
+    ports[i].hold_until = 64'sd1 << 62;
+    cycles(8);
   endtask
 
   // A live change of the link enables
@@ -303,7 +323,9 @@ class fab_env;
   task set_peer_enable(int i, bit [31:0] mask);
     fab_port p = ports[i];
     bit [31:0] was = p.cfg.peer_enable;
+    hold_links(i);
     p.apb.write(R_PEER_ENABLE, mask);
+    cycles(3);
     for (int s = 0; s < NN; s++)
       if (was[s] && !mask[s]) begin
         models[i].rx_flow_down(s);
@@ -311,6 +333,7 @@ class fab_env;
         sb.flush(p.cfg.node_id, s);
       end
     p.cfg.peer_enable = mask;
+    p.hold_until = now;
   endtask
 
   // ---------------------------------------------------------------------------
