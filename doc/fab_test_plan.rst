@@ -97,9 +97,10 @@ cell that leaves a receiver must be its flow's oldest outstanding cell, or
 every older one must have been lost by the fabric, or dropped by a restart or
 reset that the test made. This checks order, delivery once, and that a cell is
 missing only when the fabric lost it. At the end of a test every cell that was
-not lost must have been delivered, and ``RX_LOST`` of each flow must equal the
-number of its cells that the fabric lost. The payload of each cell names its
-source, destination and index in the flow.
+not lost must have been delivered, and the model's ``RX_LOST`` of each flow
+must lie between the cells of the flow that the fabric lost and that number
+plus the lost cells that a restart may have dropped before their skip. The
+payload of each cell names its source, destination and index in the flow.
 
 3.2 Reference model
 -------------------
@@ -131,8 +132,7 @@ ports. The checks it makes are listed below.
                                    refresh period
    Receive lanes                   Through the scoreboard; an in-order cell leaves at most 8       8.4
                                    cycles after its link handshake
-   Counters                        Each read lies between the model's counts at the start and      11.4
-                                   the end of the APB transfer; exact once traffic has stopped
+   Counters                        Every counter of every flow and link (section 3.3 below)        11.4
    ==============================  ==============================================================  ========
 
 Link backpressure lets a word held on one link leave after a later word on
@@ -145,7 +145,57 @@ two CREDITs from one source in one cycle, STATUS and CREDIT messages out of
 turn, ACKs, RESYNCs sent and taken, restarts of a flow that is up,
 destinations going down, skipped gaps and the wrap of both counts.
 
-3.3 Bound checker
+3.3 Counters
+------------
+
+The model counts every counter of the block from the events at the ports, by
+the rules of section 11.4 of the specification. A read while traffic runs
+must lie between the model's counts at the start and the end of the APB
+transfer, because the served cycle lies between them. A count that the model
+cannot settle when the event happens is kept as a range: its upper count
+takes the event at once and its lower count only once the outcome is known.
+At the end of every test that reads counters, after the drain, every counter
+of the block is read for every other node and every link and compared with
+the model. The counters and their predictions are listed below.
+
+.. table:: Counter predictions
+
+   ===================  ===========================================================  =============
+   Counter              Predicted from                                               At the end
+   ===================  ===========================================================  =============
+   RX_DELIVERED         Receive lane handshakes                                      Exact
+   RX_LOST              Numbers passed over between cells that leave in turn,        Exact
+                        plus the tail that the last STATUS taken has made known
+   RX_STALE             Arrivals older than the last cell delivered; an arrival      Exact, except
+                        whose number has been known for the loss timeout less 8      copies
+                        cycles is stale if a later cell leaves first
+   RX_DUPLICATE         An arrival of a stored number within one cycle of it         Exact, except
+                                                                                     copies
+   RX_OUT_OF_WINDOW     None                                                         Zero
+   RX_FLOW_DOWN         DATA and STATUS without INIT taken while the receiver flow   Exact
+                        is DOWN or the peer disabled
+   RX_RESTART           Stored cells that never leave after their window was         Exact
+                        emptied by an INIT or a peer disable
+   TX_SENT              DATA words on the links                                      Exact
+   TX_NO_CREDIT         A cell taken without a credit to a flow that stayed up and   Exact
+                        not sent
+   TX_FLOW_DOWN         A cell taken with ``m_dest_up`` low in its cycle and the     Exact
+                        one before, or taken with a credit and not sent
+   LINK_*               Link handshakes, check errors, header errors, discards       Exact
+   ===================  ===========================================================  =============
+
+Three counts are not exact. ``RX_LOST`` is not read while traffic runs,
+because the block may skip a missing head at any time within the loss timing
+of section 8.3, and the skip shows at the ports only when a later cell of the
+flow leaves. A copy of a stored cell that arrives more than a cycle after it
+is a duplicate while the first copy is in the window, and stale once that copy
+has been chosen for a lane, which the ports do not show, so ``RX_STALE`` and
+``RX_DUPLICATE`` each have a range of one per such copy. Only
+``fab_same_bank_arrivals`` sends copies. An arrival that may be stale and is
+followed by a restart of its window before a later cell leaves widens
+``RX_STALE`` and ``RX_RESTART`` by one each.
+
+3.4 Bound checker
 -----------------
 
 The checker is bound to every ``ick_fab`` instance in every test. Its
@@ -194,11 +244,12 @@ Specification. Figures are printed by each test on lines that begin with
                                            messages, link and consumer backpressure, on/off sources;
                                            seed 3 at ``WINDOW`` 16, seed 4 with both readies together
    fab_system                      1 to 4  Four blocks, every flow end to end with loss and repeats;   13
-                                           seeds 2 and 4 send most cells to one block, seeds 3 and 4
-                                           take both readies together
+                                           every counter of every block at the end; seeds 2 and 4
+                                           send most cells to one block, seeds 3 and 4 take both
+                                           readies together
    fab_system_reset                1, 2    Four blocks, two of them reset and configured again under   3.2, 6.4
-                                           traffic; every flow end to end; seed 2 takes both readies
-                                           together
+                                           traffic; every flow end to end and every counter at the
+                                           end; seed 2 takes both readies together
    fab_tx_full_rate                1       Both lanes accept on every cycle, random destinations       4.2, 13
    fab_rx_rate                     1       Eight saturating sources, receive lanes busy at least 99%   13
    fab_latency                     1       Lane to link at most 4, link to lane at most 8, CREDIT to   13

@@ -441,6 +441,7 @@ class fab_env;
       cycles(1);
     end
     cycles(2 * settle + 16);
+    foreach (models[i]) models[i].settle();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -456,6 +457,8 @@ class fab_env;
     hi = models[i].cnt[c][index];
     // a cell is counted at its lane handshake, and seen on a link later
     if (c == C_TX_SENT) hi = models[i].taken[index];
+    // a cell that has not shown on a link yet may still be dropped
+    if (c == C_TX_NO_CREDIT || c == C_TX_FLOW_DOWN) hi += models[i].tx_wait[index].size();
     // a clearing write dropped the count of one cycle inside its transfer
     lo -= models[i].clr_hi[c][index];
     hi -= models[i].clr_lo[c][index];
@@ -463,43 +466,56 @@ class fab_env;
       lo = want;
       hi = want;
     end
+    if ($test$plusargs("COUNTER_TRACE") && v != 0)
+      note(ports[i].name, $sformatf("%s[%0d] reads %0d, model %0d to %0d", c.name(), index, v, lo, hi));
     if (longint'(v) < (lo & 32'hffffffff) || longint'(v) > (hi & 32'hffffffff))
       fail(ports[i].name, $sformatf("%s[%0d] reads %0d, model %0d to %0d", c.name(), index, v, lo, hi));
   endtask
 
-  // Cells that were lost in a flow that then restarted were skipped, or
-  // dropped by the restart, so they widen the range.
+  // Once the traffic has stopped every missing number has been skipped, so
+  // RX_LOST is exact. The scoreboard bounds it from the cells the fabric
+  // lost, which a restart may have dropped before they were skipped.
   task check_lost(int i, int s);
-    bit [31:0] v;
     int self = ports[i].cfg.node_id;
+    longint want = models[i].cnt[C_RX_LOST][s] + models[i].lost_tail(s);
     longint lo = sb.lost[s][self] - models[i].lost_base[s] + sb.tail_lost(s, self);
     longint hi = lo + sb.lost_maybe[s][self] - models[i].maybe_base[s] + sb.tail_lost(s, self, 1);
-    ports[i].apb.read(counter_addr(C_RX_LOST, s), v);
-    if (longint'(v) < lo || longint'(v) > hi)
-      fail(ports[i].name, $sformatf("C_RX_LOST[%0d] reads %0d, model %0d to %0d", s, v, lo, hi));
+    if (want < lo || want > hi)
+      fail(ports[i].name, $sformatf("model RX_LOST[%0d] of %0d outside the cells the fabric lost, %0d to %0d", s, want,
+                                    lo, hi));
+    check_counter(i, C_RX_LOST, s, want);
   endtask
+
+  // Nodes that a block exchanges flows with
+  function void others(int i, ref int ids[$]);
+    ids.delete();
+    foreach (peers[k]) ids.push_back(peers[k].node_id());
+    foreach (ports[j]) if (j != i) ids.push_back(ports[j].cfg.node_id);
+  endfunction
 
   // With live set the traffic still runs, and RX_LOST, which the model
   // learns only when a later cell leaves, is not read.
-  task check_counters(int i, bit live = 0, bit clean = 1);
+  task check_counters(int i, bit live = 0);
+    int ids [$];
     for (int k = 0; k < NL; k++) begin
       check_counter(i, C_LINK_SENT, k);
       check_counter(i, C_LINK_RECEIVED, k);
       check_counter(i, C_LINK_CHECK_ERROR, k);
       check_counter(i, C_LINK_HEADER_ERROR, k);
     end
-    foreach (peers[k]) begin
-      int n = peers[k].node_id();
-      int self = ports[i].cfg.node_id;
+    others(i, ids);
+    foreach (ids[k]) begin
+      int n = ids[k];
       check_counter(i, C_TX_SENT, n);
       check_counter(i, C_TX_NO_CREDIT, n);
+      check_counter(i, C_TX_FLOW_DOWN, n);
       check_counter(i, C_RX_DELIVERED, n);
       if (!live) check_lost(i, n);
+      check_counter(i, C_RX_STALE, n);
+      check_counter(i, C_RX_DUPLICATE, n);
       check_counter(i, C_RX_OUT_OF_WINDOW, n, 0);
-      if (clean) begin
-        check_counter(i, C_RX_STALE, n, 0);
-        check_counter(i, C_RX_DUPLICATE, n, 0);
-      end
+      check_counter(i, C_RX_FLOW_DOWN, n);
+      check_counter(i, C_RX_RESTART, n);
     end
   endtask
 

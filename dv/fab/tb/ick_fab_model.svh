@@ -12,6 +12,7 @@ typedef struct {
   bit       must_send;
   bit       seen;
   bit       was_up;
+  bit       up_through;
 } tx_wait_t;
 
 typedef struct {
@@ -77,6 +78,16 @@ class fab_model;
   bit            rx_number_seen [NN];
   longint        arrived_at  [bit [31:0]];
   bit            in_order    [bit [31:0]];
+
+  // the window as the model can know it, per source
+  bit [31:0]     stored      [NN][int];
+  longint        stored_at   [NN][int];
+  int            known_to    [NN][$];
+  longint        known_at    [NN][$];
+  int            rep_sent    [NN];
+  bit            rep_seen    [NN];
+  int            unsure_seq  [bit [31:0]];
+  bit            doomed      [bit [31:0]];
 
   // grants against the rate
   longint        granted_total;
@@ -156,6 +167,16 @@ class fab_model;
     end
     arrived_at.delete();
     in_order.delete();
+    foreach (stored[s]) begin
+      stored[s].delete();
+      stored_at[s].delete();
+      known_to[s].delete();
+      known_at[s].delete();
+      rep_sent[s] = 0;
+      rep_seen[s] = 0;
+    end
+    unsure_seq.delete();
+    doomed.delete();
     // the block's LOST counts start again here
     foreach (lost_base[s]) begin
       lost_base[s]  = sb.lost[s][cfg.node_id];
@@ -231,6 +252,7 @@ class fab_model;
     w.must_send = c.credit && up_now && up_before && d != cfg.node_id;
     w.seen      = 0;
     w.was_up    = up_now || up_before;
+    w.up_through = up_now && up_before;
     if (now == last_taken_at && last_taken_dest == d) hit("two_cells_one_destination");
     last_taken_at   = now;
     last_taken_dest = d;
@@ -250,7 +272,11 @@ class fab_model;
         tx_wait_t w = tx_wait[d].pop_front();
         if (w.must_send && tx_down_at[d] < w.taken_at - 2)
           fail(name, $sformatf("cell %08h to %0d taken at %0d with a credit was not sent", w.item.data, d, w.taken_at));
-        if (tx_state[d] == S_UP && diff16(tx_limit[d], tx_next[d]) == 0) count(C_TX_NO_CREDIT, d, 0);
+        // a cell with a credit is never short of one, and a cell without
+        // one to a flow that stayed up had none
+        if (w.item.credit) count(C_TX_FLOW_DOWN, d);
+        else if (w.up_through && tx_state[d] == S_UP && tx_down_at[d] < w.taken_at - 2) count(C_TX_NO_CREDIT, d);
+        else if (tx_state[d] == S_UP && diff16(tx_limit[d], tx_next[d]) == 0) count(C_TX_NO_CREDIT, d, 0);
         else count(C_TX_FLOW_DOWN, d, 0);
         tx_retire(d);
       end
@@ -495,34 +521,169 @@ class fab_model;
         arrived_at[m.data] = now;
         in_order[m.data]   = rx_up[m.src] && m.seq == rx_head[m.src];
         log_event(m.src, m.seq, 0);
+        classify(m);
       end
       T_STATUS: begin
-        if (!cfg.peer_enable[m.src]) return;
         if (m.init) begin
+          if (!cfg.peer_enable[m.src]) return;
           if (rx_up[m.src]) hit("restart_of_up_flow");
           sb.flush(m.src, cfg.node_id);
+          empty_window(m.src);
           rx_up[m.src] = 1;
           rx_status[m.src].delete();
+          rep_seen[m.src] = 0;
           status_taken(m);
-        end else if (rx_up[m.src] && (!rx_number_seen[m.src] || newer(m.number, rx_number[m.src]))) begin
+        end else if (!rx_up[m.src] || !cfg.peer_enable[m.src]) begin
+          count(C_RX_FLOW_DOWN, m.src);
+        end else if (!rx_number_seen[m.src] || newer(m.number, rx_number[m.src])) begin
           status_taken(m);
+          rep_sent[m.src] = m.sent;
+          rep_seen[m.src] = 1;
+          known(m.src, m.sent);
           // every number below the sent count is known to be sent
           log_event(m.src, m.sent, 0);
+        end else if (rx_status[m.src].size() > 0 && now - rx_status[m.src][$].at <= 8) begin
+          // Link receive passes one STATUS a cycle, taking the links in turn,
+          // so an older number taken on another link within a few cycles may
+          // have reached the credit scheduler first and been in force.
+          status_seen(m);
         end
       end
       T_CREDIT: credit_in(m);
     endcase
   endfunction
 
+  // Numbers below upto are known to be sent from now, which starts their
+  // loss timeout
+  function void known(int s, int upto);
+    int last = rx_head[s];
+    if (known_to[s].size() > 0 && newer(known_to[s][$], last)) last = known_to[s][$];
+    if (!newer(upto, last)) return;
+    known_to[s].push_back(upto);
+    known_at[s].push_back(now);
+  endfunction
+
+  // A missing number known for less than the loss timeout cannot have been
+  // skipped. The block sees arrivals and STATUS a few cycles after the link
+  // handshake, so a margin is kept.
+  function bit may_be_skipped(int s, int seq);
+    for (int i = 0; i < known_to[s].size(); i++)
+      if (newer(known_to[s][i], seq)) return now - known_at[s][i] + 8 >= cfg.loss_timeout;
+    return 0;
+  endfunction
+
+  // Outcome of a DATA arrival by the classification of the specification,
+  // against the head the model knows: the block's head is at or past the
+  // last delivered cell and moves past a missing number only by a skip.
+  function void classify(msg_t m);
+    int s = m.src;
+    if (!rx_up[s] || !cfg.peer_enable[s]) begin
+      count(C_RX_FLOW_DOWN, s);
+      return;
+    end
+    if (diff16(m.seq, rx_head[s]) >= 32768) begin
+      count(C_RX_STALE, s);
+      return;
+    end
+    if (stored[s].exists(m.seq)) begin
+      // a copy: a duplicate while the first is in the window, stale once it
+      // has been chosen for a lane, which takes more than a cycle
+      if (now - stored_at[s][m.seq] <= 1) count(C_RX_DUPLICATE, s);
+      else begin
+        count(C_RX_DUPLICATE, s, 0);
+        count(C_RX_STALE, s, 0);
+      end
+      return;
+    end
+    if (may_be_skipped(s, m.seq)) begin
+      // stored, or stale after a skip; the order of the deliveries tells
+      unsure_seq[m.data] = m.seq;
+      count(C_RX_STALE, s, 0);
+      return;
+    end
+    stored[s][m.seq]    = m.data;
+    stored_at[s][m.seq] = now;
+    known(s, add16(m.seq, 1));
+  endfunction
+
+  // The window of s is emptied. Its stored cells are dropped, except those
+  // already chosen for a lane, which are delivered later, so each counts as
+  // a restart drop only once it is clear that it was not delivered.
+  function void empty_window(int s);
+    begin
+      int q;
+      if (stored[s].first(q))
+        do begin
+          doomed[stored[s][q]] = 1;
+          count(C_RX_RESTART, s, 0);
+        end while (stored[s].next(q));
+    end
+    // an unsure arrival was stale or is dropped now, so both counts stay open
+    foreach (unsure_seq[data])
+      if (token_src(data) == s) begin
+        count(C_RX_RESTART, s, 0);
+        unsure_seq.delete(data);
+      end
+    stored[s].delete();
+    stored_at[s].delete();
+    known_to[s].delete();
+    known_at[s].delete();
+  endfunction
+
+  // A cell left on a lane: the fate of the cells it passes is settled
+  function void settle_delivery(int s, int seq, bit [31:0] data);
+    if (doomed.exists(data)) begin
+      doomed.delete(data);
+      cnt[C_RX_RESTART][s]--;
+    end
+    if (unsure_seq.exists(data)) begin
+      unsure_seq.delete(data);
+      cnt[C_RX_STALE][s]--;
+    end
+    if (stored[s].exists(seq) && stored[s][seq] == data) begin
+      stored[s].delete(seq);
+      stored_at[s].delete(seq);
+    end
+    foreach (unsure_seq[other])
+      if (token_src(other) == s && newer(seq, unsure_seq[other])) begin
+        unsure_seq.delete(other);
+        cnt_lo[C_RX_STALE][s]++;
+      end
+    while (known_to[s].size() > 0 && !newer(known_to[s][0], rx_head[s])) begin
+      void'(known_to[s].pop_front());
+      void'(known_at[s].pop_front());
+    end
+  endfunction
+
+  // Once every cell has left: a dropped cell was dropped, and an unsure
+  // arrival that never left was stale
+  function void settle();
+    foreach (doomed[data]) cnt_lo[C_RX_RESTART][token_src(data)]++;
+    doomed.delete();
+    foreach (unsure_seq[data]) cnt_lo[C_RX_STALE][token_src(data)]++;
+    unsure_seq.delete();
+  endfunction
+
+  // A missing tail that the sender's STATUS has made known is skipped once
+  // the traffic has stopped
+  function int lost_tail(int s);
+    if (!rx_up[s] || !rep_seen[s] || !newer(rep_sent[s], rx_head[s])) return 0;
+    return diff16(rep_sent[s], rx_head[s]);
+  endfunction
+
   function void status_taken(msg_t m);
+    status_seen(m);
+    rx_number[m.src]      = m.number;
+    rx_number_seen[m.src] = 1;
+  endfunction
+
+  function void status_seen(msg_t m);
     status_taken_t t;
     t.at      = now;
     t.sent    = m.init ? sb.reachable_head(m.src, cfg.node_id, rx_head[m.src]) : m.sent;
     t.backlog = m.backlog;
     rx_status[m.src].push_back(t);
     while (rx_status[m.src].size() > 1 && now - rx_status[m.src][1].at > HISTORY) void'(rx_status[m.src].pop_front());
-    rx_number[m.src]      = m.number;
-    rx_number_seen[m.src] = 1;
   endfunction
 
   function void credit_in(msg_t m);
@@ -561,8 +722,13 @@ class fab_model;
     seq = sb.deliver(src, cfg.node_id, data, eop, name);
     if (seq < 0) return;
     if (seq == 16'hffff) hit("expected_wrap");
-    if (diff16(seq, rx_head[src]) != 0 && diff16(seq, rx_head[src]) < 32768) hit("gap_skipped");
+    // the head passes a missing number only by skipping it
+    if (diff16(seq, rx_head[src]) != 0 && diff16(seq, rx_head[src]) < 32768) begin
+      hit("gap_skipped");
+      repeat (diff16(seq, rx_head[src])) count(C_RX_LOST, src);
+    end
     rx_head[src] = add16(seq, 1);
+    settle_delivery(src, seq, data);
     log_event(src, seq, 1);
     if (arrived_at.exists(data)) begin
       int latency = int'(now - arrived_at[data]);
@@ -592,7 +758,10 @@ class fab_model;
   // The receiver flow of s goes down with a peer disable or the node going
   // inactive, and its window is flushed
   function void rx_flow_down(int s);
-    if (rx_up[s]) sb.flush(s, cfg.node_id);
+    if (rx_up[s]) begin
+      sb.flush(s, cfg.node_id);
+      empty_window(s);
+    end
     rx_up[s] = 0;
   endfunction
 

@@ -75,7 +75,7 @@ class fab_tests;
     env.finish_checks(name);
     foreach (env.ports[i]) begin
       bit [31:0] v;
-      if (counters) env.check_counters(i, 0, clean);
+      if (counters) env.check_counters(i);
       env.check_status(i);
       env.ports[i].apb.read(R_ERROR, v);
       if (clean && v[1:0] != 0) fail(env.ports[i].name, $sformatf("sticky errors %08h", v));
@@ -288,21 +288,7 @@ class fab_tests;
     env.fabric.p_loss_ctrl = 0.0;
     env.drain(name, 20000);
     env.finish_checks(name);
-    foreach (env.ports[i]) begin
-      for (int k = 0; k < NL; k++) begin
-        env.check_counter(i, C_LINK_SENT, k);
-        env.check_counter(i, C_LINK_RECEIVED, k);
-        env.check_counter(i, C_LINK_CHECK_ERROR, k);
-      end
-      foreach (env.ports[j])
-        if (i != j) begin
-          int s = env.cfgs[j].node_id;
-          int d = env.cfgs[i].node_id;
-          env.check_counter(i, C_RX_DELIVERED, s);
-          env.check_lost(i, s);
-          env.check_counter(i, C_TX_SENT, s);
-        end
-    end
+    foreach (env.ports[i]) env.check_counters(i);
     no_window_errors();
     check(env.sb.total_delivered() > 10000, "too few cells delivered end to end");
   endtask
@@ -335,7 +321,10 @@ class fab_tests;
     end
     env.drain(name, 20000);
     env.finish_checks(name);
-    foreach (env.ports[i]) env.check_status(i);
+    foreach (env.ports[i]) begin
+      env.check_counters(i);
+      env.check_status(i);
+    end
     no_window_errors();
   endtask
 
@@ -649,7 +638,7 @@ class fab_tests;
     env.set_peer_enable(0, mask);
     env.wait_up(name, up_limit(dut.cfg.refresh));
     env.cycles(1500);
-    finish(20000, 0);
+    finish();
     env.check_counter(0, C_RX_DELIVERED, p);
     env.check_counter(0, C_TX_SENT, p);
   endtask
@@ -813,7 +802,7 @@ class fab_tests;
     dut.apb.read(R_ERROR, v);
     check(v[1] == 0, "sticky NO_CREDIT not cleared by writing one");
     dut.hold_backlog = 0;
-    finish(20000, 0);
+    finish();
   endtask
 
   // Two CREDITs for one destination in one cycle, beside a transmit to it
@@ -956,7 +945,7 @@ class fab_tests;
       dut.rx_stall = 0;
       env.cycles(600);
     end
-    finish(20000, 0);
+    finish();
     dut.apb.read(counter_addr(C_RX_DELIVERED, p), delivered_v);
     dut.apb.read(counter_addr(C_RX_RESTART, p), restart_v);
     figure("cells dropped by restarts", real'(restart_v), "cells", "every stored cell delivered or dropped once");
@@ -999,7 +988,7 @@ class fab_tests;
     while (peer(0).tx_state[self] != S_UP) env.cycles(1);
     dut.rx_stall = 0;
     env.cycles(1500);
-    finish(20000, 0);
+    finish();
     dut.apb.read(counter_addr(C_RX_RESTART, p), v);
     figure("cells dropped by the restart", real'(v), "cells", "> 0");
     check(v > 0 && longint'(v) == env.sb.flushed[p][self],
@@ -1029,7 +1018,7 @@ class fab_tests;
       dut.rx_stall = 0;
       env.cycles(800);
     end
-    finish(20000, 0);
+    finish();
     env.check_counter(0, C_RX_STALE, p, 0);
     env.check_counter(0, C_RX_LOST, p, 0);
     env.check_counter(0, C_RX_OUT_OF_WINDOW, p, 0);
@@ -1112,6 +1101,7 @@ class fab_tests;
     env.cycles(8);
     model.reset();
     dut.clear_upstream();
+    dut.active_from = -1;
     dut.vif.rst_n <= 1;
     dut.apb.read(R_ID, v);
     check(v == ID_VALUE, $sformatf("first read after core reset: ID %08h", v));
@@ -1129,6 +1119,7 @@ class fab_tests;
     env.sb.flush_node(self);
     model.reset();
     dut.clear_upstream();
+    dut.active_from = -1;
     env.cycles(3);
     dut.apb.read(R_ID, v, 1);
     check(v == 0, "read in core reset returned data");
