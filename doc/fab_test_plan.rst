@@ -21,7 +21,8 @@ The testbench is built from the parts below.
    ===================  ========================  ======================================================
    Part                 File                      Function
    ===================  ========================  ======================================================
-   Top level            tb_top.sv                 Clocks, one to four blocks, bound checker, watchdog
+   Top level            tb_top.sv                 Clocks, one to four blocks, bound checker, watchdog,
+                                                  node fields and link words of a smaller block
    Interface            ick_fab_if.sv             Pins of one block at the product widths
    Scoreboard           ick_fab_scoreboard.svh    End-to-end order, delivery and loss of every flow
    Fabric model         ick_fab_fabric.svh        Planes with delay, loss, check errors, repeated
@@ -135,6 +136,11 @@ ports. The checks it makes are listed below.
    Counters                        Every counter of every flow and link (section 3.3 below)        11.4
    ==============================  ==============================================================  ========
 
+Link receive passes one STATUS a cycle and takes the links in turn, so an
+older STATUS taken on another link within 8 cycles of a newer one may have
+reached the credit scheduler first. Its demand is then also taken as in
+force.
+
 Link backpressure lets a word held on one link leave after a later word on
 another, so STATUS numbers may arrive out of turn for a short time and CREDIT
 limits are compared in the order the words were first presented.
@@ -239,10 +245,13 @@ Specification. Figures are printed by each test on lines that begin with
    ==============================  ======  ==========================================================  ========
    fab_env_selftest                1       Four peer nodes through a lossy fabric with a peer reset,   none
                                            without the block: order, loss and LOST counts
-   fab_smoke                       1, 2    Four peers, light traffic both ways; node 5 in seed 2       4 to 9
+   fab_smoke                       1, 2,   Four peers, light traffic both ways; node 5 in seed 2;      4 to 9
+                                   4       seed 4 at 8 nodes, 2 links and ``WINDOW`` 1,024
    fab_random                      1 to 4  Eight peers, loss, check errors, lost and repeated control  6, 8
                                            messages, link and consumer backpressure, on/off sources;
                                            seed 3 at ``WINDOW`` 16, seed 4 with both readies together
+   fab_random                      6       Seven peers as above at 8 nodes, 2 links and ``WINDOW``     2, 6, 8
+                                           1,024
    fab_system                      1 to 4  Four blocks, every flow end to end with loss and repeats;   13
                                            every counter of every block at the end; seeds 2 and 4
                                            send most cells to one block, seeds 3 and 4 take both
@@ -368,9 +377,15 @@ The four-block system runs are included and add one build.
 
 The runs ``fab_smoke`` seed 3 and ``fab_random`` seed 5 start from a random
 state of the block (the runner's ``twostate`` option). The block runs at
-the product size and at ``WINDOW`` 16. Other sizes of ``NUM_NODES`` and
-``NUM_LINKS`` are not run at the top level, because the testbench's
-interface has the product widths. They run in the unit testbenches.
+the product size, at ``WINDOW`` 16, and at 8 nodes with 2 links and a
+window of 1,024 cells (``fab_smoke`` seed 4 and ``fab_random`` seed 6, one
+more build). The testbench keeps the product widths. The top level converts
+the node fields and link words of a smaller block, and the environment uses
+only the first ``NUM_NODES`` node numbers and ``NUM_LINKS`` links. With two
+links the lanes and the control messages can fill every link register, so
+the placement latency of section 7.4 of the specification is not checked at
+that size. The register map, the figures and the system runs are run at the
+product size only, and other sizes run in the unit testbenches.
 
 Every fabric checker of ``dv/fab/checkers/`` is bound in every top-level
 test, so the unit assertions run at the top level too. A checker holds its

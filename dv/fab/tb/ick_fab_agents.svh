@@ -177,8 +177,8 @@ class fab_port;
   bit                rx_stall;
   bit                rx_together;
   real               p_link_ready;
-  bit                link_up     [NL];
-  bit                in_offered  [NL];
+  bit                link_up     [MAX_LINKS];
+  bit                in_offered  [MAX_LINKS];
 
   // what was sampled
   bit [31:0]         dest_up_prev;
@@ -188,9 +188,9 @@ class fab_port;
   longint            rx_cells;
   longint            credit_pulses [NN];
   bit                in_reset;
-  longint            out_since   [NL];
-  word_t             out_last    [NL];
-  bit                out_shown   [NL];
+  longint            out_since   [MAX_LINKS];
+  word_t             out_last    [MAX_LINKS];
+  bit                out_shown   [MAX_LINKS];
   longint            active_from;
   longint            hold_from;
   longint            hold_until;

@@ -70,7 +70,7 @@ function void fab_port::drive();
     end
 
   // links; a link taken down loses what is on its way to it
-  for (int l = 0; l < NL; l++) begin
+  for (int l = 0; l < num_links; l++) begin
     bit held = in_held();
     if (fabric.link_ok[end_id][l] != link_up[l]) fabric.set_link(end_id, l, link_up[l]);
     vif.link_up[l]   <= link_up[l];
@@ -179,7 +179,7 @@ class fab_env;
         @(negedge vifs[0].clk);
         now++;
         foreach (ports[i]) begin
-          for (int l = 0; l < NL; l++) begin
+          for (int l = 0; l < num_links; l++) begin
             // a word that vanished without a handshake was discarded by a link going down
             if (ports[i].vif.rst_n !== 1'b1) ports[i].out_shown[l] = 0;
             if (ports[i].out_shown[l] && ports[i].vif.out_valid[l] !== 1'b1)
@@ -192,7 +192,7 @@ class fab_env;
             end
           end
           ports[i].sample();
-          for (int l = 0; l < NL; l++)
+          for (int l = 0; l < num_links; l++)
             if (ports[i].vif.out_valid[l] && ports[i].vif.out_ready[l]) ports[i].out_shown[l] = 0;
         end
         @(posedge vifs[0].clk);
@@ -497,7 +497,7 @@ class fab_env;
   // learns only when a later cell leaves, is not read.
   task check_counters(int i, bit live = 0);
     int ids [$];
-    for (int k = 0; k < NL; k++) begin
+    for (int k = 0; k < num_links; k++) begin
       check_counter(i, C_LINK_SENT, k);
       check_counter(i, C_LINK_RECEIVED, k);
       check_counter(i, C_LINK_CHECK_ERROR, k);
@@ -535,7 +535,7 @@ class fab_env;
     ports[i].apb.read(R_RX_FLOW_UP, v);
     for (int s = 0; s < NN; s++) flow_up[s] = models[i].rx_up[s];
     if (v != flow_up) fail(ports[i].name, $sformatf("RX_FLOW_UP reads %08h, model %08h", v, flow_up));
-    for (int w = 0; w < 2; w++) begin
+    for (int w = 0; w < (num_nodes + 15) / 16; w++) begin
       ports[i].apb.read(R_TX_FLOW_STATE + 4 * w, v);
       for (int k = 0; k < 16; k++) begin
         int d = 16 * w + k;
@@ -545,7 +545,7 @@ class fab_env;
       end
     end
     ports[i].apb.read(R_LINK_UP, v);
-    for (int l = 0; l < NL; l++)
+    for (int l = 0; l < num_links; l++)
       if (v[l] != ports[i].link_up[l]) fail(ports[i].name, $sformatf("LINK_UP reads %08h", v));
   endtask
 

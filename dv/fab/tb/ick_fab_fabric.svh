@@ -81,13 +81,13 @@ class fab_fabric;
   real           p_repeat_ctrl;
   real           p_ready;
   int            node_end  [NN];
-  bit            link_ok   [MAX_ENDS][NL];
-  flight_t       queue     [MAX_ENDS][NL][$];
-  longint        stalls    [MAX_ENDS][NL];
+  bit            link_ok   [MAX_ENDS][MAX_LINKS];
+  flight_t       queue     [MAX_ENDS][MAX_LINKS][$];
+  longint        stalls    [MAX_ENDS][MAX_LINKS];
   fab_fault      faults    [$];
   fab_scoreboard sb;
 
-  longint        words_sent   [MAX_ENDS][NL];
+  longint        words_sent   [MAX_ENDS][MAX_LINKS];
   longint        words_lost;
   longint        data_lost;
   longint        data_errors;
@@ -296,7 +296,7 @@ class fab_fabric;
 
   // A node in reset loses what is on its way to it
   function void clear_end(int e);
-    for (int l = 0; l < NL; l++)
+    for (int l = 0; l < num_links; l++)
       while (queue[e][l].size() > 0) begin
         flight_t f = queue[e][l].pop_front();
         if (!f.error) lose(decode(f.word), "receiver reset");

@@ -811,16 +811,16 @@ function void fab_port::sample();
   dest_up_prev = up;
 
   // link transmit
-  for (int l = 0; l < NL; l++)
+  for (int l = 0; l < num_links; l++)
     if (vif.out_valid[l] && vif.out_ready[l]) begin
       model.word_out(l, vif.out_word[l], out_since[l]);
       fabric.send(end_id, l, vif.out_word[l]);
     end
 
   // link receive
-  for (int l = 0; l < NL; l++)
+  for (int l = 0; l < num_links; l++)
     if (vif.in_valid[l] && !vif.in_ready[l]) fabric.stalled(end_id, l);
-  for (int l = 0; l < NL; l++)
+  for (int l = 0; l < num_links; l++)
     if (vif.in_valid[l] && vif.in_ready[l]) begin
       flight_t f;
       in_offered[l] = 0;

@@ -549,7 +549,7 @@ class fab_node;
     flight_t f;
 
     // words from the links
-    for (int l = 0; l < NL; l++)
+    for (int l = 0; l < num_links; l++)
       if (fabric.expire(end_id, l) && fabric.head(end_id, l, f)) begin
         fabric.taken(end_id, l);
         if (!f.error) take(f.word);
@@ -580,13 +580,13 @@ class fab_node;
     end
 
     // words onto the links, control first
-    for (int k = 0; k < NL; k++) begin
-      int l = (link_pointer + k) % NL;
+    for (int k = 0; k < num_links; k++) begin
+      int l = (link_pointer + k) % num_links;
       if (!cfg.link_enable[l] || !fabric.link_ok[end_id][l]) continue;
       if (out_ctrl.size() > 0) fabric.send(end_id, l, out_ctrl.pop_front());
       else if (out_data.size() > 0) fabric.send(end_id, l, out_data.pop_front());
     end
-    link_pointer = (link_pointer + 1) % NL;
+    link_pointer = (link_pointer + 1) % num_links;
   endfunction
 
   function bit idle();

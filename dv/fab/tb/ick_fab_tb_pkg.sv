@@ -4,10 +4,13 @@
 package ick_fab_tb_pkg;
 
   // ---------------------------------------------------------------------------
-  // Fixed geometry
+  // Geometry
   // ---------------------------------------------------------------------------
+  // Node numbers and link words keep the product widths in the testbench,
+  // and the top level converts the words of a smaller block. Arrays are sized
+  // for the product, and only the first num_nodes and num_links are used.
   localparam int NN        = 32;
-  localparam int NL        = 4;
+  localparam int MAX_LINKS = 4;
   localparam int LANES     = 2;
   localparam int NODE_W    = 5;
   localparam int HEADER_W  = 2 + 2 * NODE_W;
@@ -26,6 +29,9 @@ package ick_fab_tb_pkg;
   localparam int S_UP      = 3;
 
   typedef bit [LINK_W-1:0] word_t;
+
+  int     num_nodes = NN;
+  int     num_links = MAX_LINKS;
 
   // ---------------------------------------------------------------------------
   // Run state shared by every object

@@ -5,8 +5,15 @@
 module tb_top;
   import ick_fab_tb_pkg::*;
 
-  parameter int NUM_DUTS = 1;
-  parameter int WINDOW   = 256;
+  parameter int NUM_DUTS  = 1;
+  parameter int NUM_NODES = NN;
+  parameter int NUM_LINKS = MAX_LINKS;
+  parameter int WINDOW    = 256;
+
+  // A block smaller than the product has narrower node fields, so its link
+  // words are converted to the product layout and back
+  localparam int NODE_BITS = $clog2(NUM_NODES);
+  localparam int WORD_BITS = 2 + 2 * NODE_BITS + BODY_W;
 
   // ---------------------------------------------------------------------------
   // Clocks
@@ -29,9 +36,49 @@ module tb_top;
     );
 
 `ifndef ICK_FAB_NO_DUT
+    wire [LANES*NODE_BITS-1:0]     tx_dest;
+    wire [NUM_NODES-1:0]           credit;
+    wire [NUM_NODES-1:0]           dest_up;
+    wire [NUM_LINKS-1:0]           out_valid;
+    wire [NUM_LINKS*WORD_BITS-1:0] out_word;
+    wire [NUM_LINKS-1:0]           in_ready;
+    wire [NUM_LINKS*WORD_BITS-1:0] in_word;
+    wire [LANES*NODE_BITS-1:0]     rx_src;
+    logic [MAX_LINKS-1:0][LINK_W-1:0] out_word_wide;
+    logic [LANES-1:0][NODE_W-1:0]  rx_src_wide;
+
+    // node fields
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      assign tx_dest[l*NODE_BITS +: NODE_BITS] = vif.tx_dest[l][NODE_BITS-1:0];
+      assign rx_src_wide[l] = NODE_W'(rx_src[l*NODE_BITS +: NODE_BITS]);
+    end
+    assign vif.rx_src  = rx_src_wide;
+    assign vif.credit  = 32'(credit);
+    assign vif.dest_up = 32'(dest_up);
+
+    // link words: type, source, destination and body
+    for (genvar k = 0; k < MAX_LINKS; k++) begin : g_link
+      if (k < NUM_LINKS) begin : g_used
+        localparam int B = k * WORD_BITS;
+        assign out_word_wide[k] = {out_word[B+2+2*NODE_BITS +: BODY_W],
+                                   NODE_W'(out_word[B+2+NODE_BITS +: NODE_BITS]),
+                                   NODE_W'(out_word[B+2 +: NODE_BITS]),
+                                   out_word[B +: 2]};
+        assign in_word[B +: WORD_BITS] = {vif.in_word[k][HEADER_W +: BODY_W],
+                                          vif.in_word[k][2+NODE_W +: NODE_BITS],
+                                          vif.in_word[k][2 +: NODE_BITS],
+                                          vif.in_word[k][1:0]};
+      end else begin : g_unused
+        assign out_word_wide[k] = '0;
+      end
+    end
+    assign vif.out_word  = out_word_wide;
+    assign vif.out_valid = MAX_LINKS'(out_valid);
+    assign vif.in_ready  = MAX_LINKS'(in_ready);
+
     ick_fab #(
-        .NUM_NODES(NN),
-        .NUM_LINKS(NL),
+        .NUM_NODES(NUM_NODES),
+        .NUM_LINKS(NUM_LINKS),
         .WINDOW   (WINDOW),
         .DATA_W   (32)
     ) dut (
@@ -41,25 +88,25 @@ module tb_top;
         .presetn        (vif.presetn),
         .s_tx_valid     (vif.tx_valid),
         .s_tx_ready     (vif.tx_ready),
-        .s_tx_dest      (vif.tx_dest),
+        .s_tx_dest      (tx_dest),
         .s_tx_eop       (vif.tx_eop),
         .s_tx_data      (vif.tx_data),
-        .m_credit       (vif.credit),
-        .m_dest_up      (vif.dest_up),
+        .m_credit       (credit),
+        .m_dest_up      (dest_up),
         .s_backlog_valid(vif.backlog_valid),
-        .s_backlog_dest (vif.backlog_dest),
+        .s_backlog_dest (vif.backlog_dest[NODE_BITS-1:0]),
         .s_backlog_cells(vif.backlog_cells),
-        .m_link_valid   (vif.out_valid),
-        .m_link_ready   (vif.out_ready),
-        .m_link_word    (vif.out_word),
-        .link_up        (vif.link_up),
-        .s_link_valid   (vif.in_valid),
-        .s_link_ready   (vif.in_ready),
-        .s_link_word    (vif.in_word),
-        .s_link_error   (vif.in_error),
+        .m_link_valid   (out_valid),
+        .m_link_ready   (vif.out_ready[NUM_LINKS-1:0]),
+        .m_link_word    (out_word),
+        .link_up        (vif.link_up[NUM_LINKS-1:0]),
+        .s_link_valid   (vif.in_valid[NUM_LINKS-1:0]),
+        .s_link_ready   (in_ready),
+        .s_link_word    (in_word),
+        .s_link_error   (vif.in_error[NUM_LINKS-1:0]),
         .m_rx_valid     (vif.rx_valid),
         .m_rx_ready     (vif.rx_ready),
-        .m_rx_src       (vif.rx_src),
+        .m_rx_src       (rx_src),
         .m_rx_eop       (vif.rx_eop),
         .m_rx_data      (vif.rx_data),
         .s_apb_psel     (vif.psel),
@@ -149,9 +196,11 @@ module tb_top;
     int node;
     if (!$value$plusargs("TEST=%s", name)) name = "fab_smoke";
     if (!$value$plusargs("NODE=%d", node)) node = 0;
+    num_nodes = NUM_NODES;
+    num_links = NUM_LINKS;
     #0;
     env = new(WINDOW);
-    for (int i = 0; i < NUM_DUTS; i++) void'(env.add_dut(vifs_by_index[i], (node + i) % NN));
+    for (int i = 0; i < NUM_DUTS; i++) void'(env.add_dut(vifs_by_index[i], (node + i) % NUM_NODES));
     tests = new(env);
     tests.run(name);
     $finish;
