@@ -149,7 +149,8 @@ The model also counts cover points and prints them at the end of each test on
 lines that begin with ``COVER``: two cells to one destination in one cycle,
 two CREDITs from one source in one cycle, STATUS and CREDIT messages out of
 turn, ACKs, RESYNCs sent and taken, restarts of a flow that is up,
-destinations going down, skipped gaps and the wrap of both counts.
+destinations going down, skipped gaps, the wrap of both counts, and STATUS
+messages that no trigger of section 7.3 explains.
 
 3.3 Counters
 ------------
@@ -314,6 +315,10 @@ Specification. Figures are printed by each test on lines that begin with
                                            unmapped offsets, counter clear
    fab_header_errors               1       Words with type 0, another destination or the own source    8.1
                                            dropped and counted per link
+   fab_status_step                 1       On/off traffic from the block to four peers: every STATUS   7.3
+                                           without INIT due to a zero crossing of the backlog, a move
+                                           of half ``STATUS_STEP`` or more in the sent count or the
+                                           backlog, or the refresh (one a period)
    ==============================  ======  ==========================================================  ========
 
 Findings F4 and F5 of the design review are covered by ``fab_credit_shares``,
@@ -352,8 +357,22 @@ assume. The measured column gives the value of seed 1.
 6. Known failures
 =================
 
-No run is marked ``xfail``. Two groups of runs failed when the units were
-first joined, and each was settled by the specification.
+The run below is marked ``xfail``.
+
+.. table:: Runs marked xfail
+
+   ===============  ====  ==================================================================
+   Test             Seed  Failure
+   ===============  ====  ==================================================================
+   fab_status_step  1     After a STATUS due to the sent count, the block sends one or two
+                          more STATUS messages to the same destination in the next cycles,
+                          with the sent count and backlog moved by 1 or 2 or not at all
+                          (numbers 10 and 11 to node 1 carry sent 52 and backlog 21 each).
+                          165 of the 620 STATUS messages of the run are not due.
+   ===============  ====  ==================================================================
+
+Two groups of runs failed when the units were first joined, and each was
+settled by the specification.
 
 * The consumer of the testbench drew the two receive lane readies apart,
   and a lane 1 cell taken alone left before the older cell of its source on

@@ -40,6 +40,7 @@ class fab_model;
   bit            trace;
   bit            check_tx_latency;
   int            expire_after;
+  bit            check_status_step;
 
   // sender side, per destination
   int            tx_state    [NN];
@@ -66,6 +67,11 @@ class fab_model;
   longint        sent_hist_at [NN][$];
   int            backlog_hist [NN][$];
   longint        backlog_hist_at [NN][$];
+  int            st_sent_last [NN];
+  int            st_backlog_last [NN];
+  bit            st_last_valid [NN];
+  longint        st_spare_at [NN];
+  longint        zero_cross_at [NN];
 
   // receiver side, per source
   bit            rx_up       [NN];
@@ -124,6 +130,7 @@ class fab_model;
     trace            = $test$plusargs("MODEL_TRACE");
     check_tx_latency = 1;
     expire_after     = 6;
+    check_status_step = 0;
     reset();
     foreach (words_out[i]) words_out[i] = 0;
     credit_msgs = 0;
@@ -156,6 +163,9 @@ class fab_model;
       backlog_hist_at[n].delete();
       backlog_hist[n].push_back(0);
       backlog_hist_at[n].push_back(now);
+      st_last_valid[n] = 0;
+      st_spare_at[n]   = -(64'sd1 << 40);
+      zero_cross_at[n] = -(64'sd1 << 40);
       rx_up[n]        = 0;
       rx_head[n]      = 0;
       rx_limit[n]     = 0;
@@ -441,6 +451,7 @@ class fab_model;
       // an INIT placed before the block took the ACK leaves the flow in WAIT
       if (tx_state[d] == S_UP) fail(name, $sformatf("STATUS with INIT to %0d while its flow is up", d));
       else if (!(tx_state[d] == S_WAIT && shown_at <= tx_ack_at[d] + 8)) tx_state[d] = S_INIT;
+      st_last_valid[d] = 0;
       return;
     end
     if (tx_state[d] != S_WAIT && tx_state[d] != S_UP && shown_at > tx_down_at[d] + 4)
@@ -453,6 +464,35 @@ class fab_model;
     for (int i = 0; i < backlog_hist[d].size(); i++) if (backlog_hist[d][i] == m.backlog) ok = 1;
     if (!ok) fail(name, $sformatf("STATUS to %0d: backlog %0d never reported lately (last %0d)",
                                   d, m.backlog, backlog_hist[d][$]));
+    status_step(m);
+  endfunction
+
+  // A STATUS without INIT is due when the backlog crosses zero, when the sent
+  // count or the backlog has moved by STATUS_STEP since the last STATUS, and
+  // once per refresh period. The values are carried a few cycles after the
+  // trigger, so half a step is left as slack, and one STATUS per refresh
+  // period without another reason is taken as the refresh.
+  function void status_step(msg_t m);
+    int d     = m.dst;
+    int slack = cfg.status_step / 2;
+    int moved = (m.backlog > st_backlog_last[d]) ? m.backlog - st_backlog_last[d] : st_backlog_last[d] - m.backlog;
+    bit due   = !st_last_valid[d] || diff16(m.sent, st_sent_last[d]) >= cfg.status_step - slack ||
+                moved >= cfg.status_step - slack || (m.backlog == 0) != (st_backlog_last[d] == 0) ||
+                now - zero_cross_at[d] <= 8;
+    int sent_before    = st_sent_last[d];
+    int backlog_before = st_backlog_last[d];
+    st_last_valid[d]   = 1;
+    st_sent_last[d]    = m.sent;
+    st_backlog_last[d] = m.backlog;
+    if (due) return;
+    if (now - st_spare_at[d] >= cfg.refresh - 8) begin
+      st_spare_at[d] = now;
+      return;
+    end
+    hit("status_not_due");
+    if (check_status_step)
+      fail(name, $sformatf("STATUS to %0d number %0d: sent %0d and backlog %0d, last STATUS %0d and %0d, STATUS_STEP %0d",
+                           d, m.number, m.sent, m.backlog, sent_before, backlog_before, cfg.status_step));
   endfunction
 
   function void credit_out(msg_t m, longint shown_at);
@@ -747,6 +787,7 @@ class fab_model;
   endfunction
 
   function void backlog_in(int d, int cells);
+    if ((cells == 0) != (backlog_hist[d][$] == 0)) zero_cross_at[d] = now;
     backlog_hist[d].push_back(cells);
     backlog_hist_at[d].push_back(now);
     while (backlog_hist[d].size() > 1 && now - backlog_hist_at[d][1] > HISTORY) begin

@@ -158,6 +158,7 @@ class fab_tests;
       "fab_first_access":         t_first_access();
       "fab_register_map":         t_register_map();
       "fab_header_errors":        t_header_errors();
+      "fab_status_step":          t_status_step();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     env.summary();
@@ -1250,6 +1251,16 @@ class fab_tests;
     dut.apb.write(counter_addr(C_LINK_RECEIVED, 0), 32'h1234);
     dut.apb.read(counter_addr(C_LINK_RECEIVED, 0), v);
     check(v == 0, "counter not cleared by a write");
+  endtask
+
+  // STATUS messages from the block under steady traffic to four peers, each
+  // due by the triggers of section 7.3 of the specification
+  task t_status_step();
+    start(4);
+    model.check_status_step = 1;
+    traffic_from_dut(U_ONOFF, 0.4);
+    env.cycles(4000);
+    finish();
   endtask
 
   // Words with a bad header are dropped and counted per link
