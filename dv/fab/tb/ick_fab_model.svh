@@ -21,6 +21,8 @@ typedef struct {
   int     backlog;
 } status_taken_t;
 
+typedef bit [31:0] payload_list_t [$];
+
 // -----------------------------------------------------------------------------
 // Reference model
 // -----------------------------------------------------------------------------
@@ -650,24 +652,30 @@ class fab_model;
   // already chosen for a lane, which are delivered later, so each counts as
   // a restart drop only once it is clear that it was not delivered.
   function void empty_window(int s);
-    begin
-      int q;
-      if (stored[s].first(q))
-        do begin
-          doomed[stored[s][q]] = 1;
-          count(C_RX_RESTART, s, 0);
-        end while (stored[s].next(q));
-    end
-    // an unsure arrival was stale or is dropped now, so both counts stay open
-    foreach (unsure_seq[data])
-      if (token_src(data) == s) begin
+    int q;
+    if (stored[s].first(q))
+      do begin
+        doomed[stored[s][q]] = 1;
         count(C_RX_RESTART, s, 0);
-        unsure_seq.delete(data);
+      end while (stored[s].next(q));
+    // an unsure arrival was stale or is dropped now, so both counts stay open
+    begin
+      payload_list_t unsure = unsure_of(s);
+      foreach (unsure[i]) begin
+        count(C_RX_RESTART, s, 0);
+        unsure_seq.delete(unsure[i]);
       end
+    end
     stored[s].delete();
     stored_at[s].delete();
     known_to[s].delete();
     known_at[s].delete();
+  endfunction
+
+  function payload_list_t unsure_of(int s);
+    payload_list_t found;
+    foreach (unsure_seq[data]) if (token_src(data) == s) found.push_back(data);
+    return found;
   endfunction
 
   // A cell left on a lane: the fate of the cells it passes is settled
@@ -684,11 +692,14 @@ class fab_model;
       stored[s].delete(seq);
       stored_at[s].delete(seq);
     end
-    foreach (unsure_seq[other])
-      if (token_src(other) == s && newer(seq, unsure_seq[other])) begin
-        unsure_seq.delete(other);
-        cnt_lo[C_RX_STALE][s]++;
-      end
+    begin
+      payload_list_t unsure = unsure_of(s);
+      foreach (unsure[i])
+        if (newer(seq, unsure_seq[unsure[i]])) begin
+          unsure_seq.delete(unsure[i]);
+          cnt_lo[C_RX_STALE][s]++;
+        end
+    end
     while (known_to[s].size() > 0 && !newer(known_to[s][0], rx_head[s])) begin
       void'(known_to[s].pop_front());
       void'(known_at[s].pop_front());
