@@ -200,7 +200,11 @@ has been chosen for a lane, which the ports do not show, so ``RX_STALE`` and
 ``RX_DUPLICATE`` each have a range of one per such copy. Only
 ``fab_same_bank_arrivals`` sends copies. An arrival that may be stale and is
 followed by a restart of its window before a later cell leaves widens
-``RX_STALE`` and ``RX_RESTART`` by one each.
+``RX_STALE`` and ``RX_RESTART`` by one each. The transmit drop counts are
+exact because the upstream sends only with a credit, and the scripted cells
+of ``fab_two_cells_one_credit`` go to a flow that stays up. A cell taken
+without a credit while its flow changes state would add to the upper count
+of the drop cause that the model guesses.
 
 3.4 Bound checker
 -----------------
