@@ -12,6 +12,7 @@ typedef struct {
   bit       must_send;
   bit       seen;
   bit       was_up;
+  bit       up_through;
 } tx_wait_t;
 
 typedef struct {
@@ -19,6 +20,8 @@ typedef struct {
   int     sent;
   int     backlog;
 } status_taken_t;
+
+typedef bit [31:0] payload_list_t [$];
 
 // -----------------------------------------------------------------------------
 // Reference model
@@ -39,6 +42,7 @@ class fab_model;
   bit            trace;
   bit            check_tx_latency;
   int            expire_after;
+  bit            check_status_step;
 
   // sender side, per destination
   int            tx_state    [NN];
@@ -65,6 +69,11 @@ class fab_model;
   longint        sent_hist_at [NN][$];
   int            backlog_hist [NN][$];
   longint        backlog_hist_at [NN][$];
+  int            st_sent_last [NN];
+  int            st_backlog_last [NN];
+  bit            st_last_valid [NN];
+  longint        st_spare_at [NN];
+  longint        zero_cross_at [NN];
 
   // receiver side, per source
   bit            rx_up       [NN];
@@ -77,6 +86,16 @@ class fab_model;
   bit            rx_number_seen [NN];
   longint        arrived_at  [bit [31:0]];
   bit            in_order    [bit [31:0]];
+
+  // the window as the model can know it, per source
+  bit [31:0]     stored      [NN][int];
+  longint        stored_at   [NN][int];
+  int            known_to    [NN][$];
+  longint        known_at    [NN][$];
+  int            rep_sent    [NN];
+  bit            rep_seen    [NN];
+  int            unsure_seq  [bit [31:0]];
+  bit            doomed      [bit [31:0]];
 
   // grants against the rate
   longint        granted_total;
@@ -113,6 +132,7 @@ class fab_model;
     trace            = $test$plusargs("MODEL_TRACE");
     check_tx_latency = 1;
     expire_after     = 6;
+    check_status_step = 0;
     reset();
     foreach (words_out[i]) words_out[i] = 0;
     credit_msgs = 0;
@@ -145,6 +165,9 @@ class fab_model;
       backlog_hist_at[n].delete();
       backlog_hist[n].push_back(0);
       backlog_hist_at[n].push_back(now);
+      st_last_valid[n] = 0;
+      st_spare_at[n]   = -(64'sd1 << 40);
+      zero_cross_at[n] = -(64'sd1 << 40);
       rx_up[n]        = 0;
       rx_head[n]      = 0;
       rx_limit[n]     = 0;
@@ -156,6 +179,16 @@ class fab_model;
     end
     arrived_at.delete();
     in_order.delete();
+    foreach (stored[s]) begin
+      stored[s].delete();
+      stored_at[s].delete();
+      known_to[s].delete();
+      known_at[s].delete();
+      rep_sent[s] = 0;
+      rep_seen[s] = 0;
+    end
+    unsure_seq.delete();
+    doomed.delete();
     // the block's LOST counts start again here
     foreach (lost_base[s]) begin
       lost_base[s]  = sb.lost[s][cfg.node_id];
@@ -231,6 +264,7 @@ class fab_model;
     w.must_send = c.credit && up_now && up_before && d != cfg.node_id;
     w.seen      = 0;
     w.was_up    = up_now || up_before;
+    w.up_through = up_now && up_before;
     if (now == last_taken_at && last_taken_dest == d) hit("two_cells_one_destination");
     last_taken_at   = now;
     last_taken_dest = d;
@@ -250,7 +284,11 @@ class fab_model;
         tx_wait_t w = tx_wait[d].pop_front();
         if (w.must_send && tx_down_at[d] < w.taken_at - 2)
           fail(name, $sformatf("cell %08h to %0d taken at %0d with a credit was not sent", w.item.data, d, w.taken_at));
-        if (tx_state[d] == S_UP && diff16(tx_limit[d], tx_next[d]) == 0) count(C_TX_NO_CREDIT, d, 0);
+        // a cell with a credit is never short of one, and a cell without
+        // one to a flow that stayed up had none
+        if (w.item.credit) count(C_TX_FLOW_DOWN, d);
+        else if (w.up_through && tx_state[d] == S_UP && tx_down_at[d] < w.taken_at - 2) count(C_TX_NO_CREDIT, d);
+        else if (tx_state[d] == S_UP && diff16(tx_limit[d], tx_next[d]) == 0) count(C_TX_NO_CREDIT, d, 0);
         else count(C_TX_FLOW_DOWN, d, 0);
         tx_retire(d);
       end
@@ -415,6 +453,7 @@ class fab_model;
       // an INIT placed before the block took the ACK leaves the flow in WAIT
       if (tx_state[d] == S_UP) fail(name, $sformatf("STATUS with INIT to %0d while its flow is up", d));
       else if (!(tx_state[d] == S_WAIT && shown_at <= tx_ack_at[d] + 8)) tx_state[d] = S_INIT;
+      st_last_valid[d] = 0;
       return;
     end
     if (tx_state[d] != S_WAIT && tx_state[d] != S_UP && shown_at > tx_down_at[d] + 4)
@@ -427,6 +466,35 @@ class fab_model;
     for (int i = 0; i < backlog_hist[d].size(); i++) if (backlog_hist[d][i] == m.backlog) ok = 1;
     if (!ok) fail(name, $sformatf("STATUS to %0d: backlog %0d never reported lately (last %0d)",
                                   d, m.backlog, backlog_hist[d][$]));
+    status_step(m);
+  endfunction
+
+  // A STATUS without INIT is due when the backlog crosses zero, when the sent
+  // count or the backlog has moved by STATUS_STEP since the last STATUS, and
+  // once per refresh period. The values are carried a few cycles after the
+  // trigger, so half a step is left as slack, and one STATUS per refresh
+  // period without another reason is taken as the refresh.
+  function void status_step(msg_t m);
+    int d     = m.dst;
+    int slack = cfg.status_step / 2;
+    int moved = (m.backlog > st_backlog_last[d]) ? m.backlog - st_backlog_last[d] : st_backlog_last[d] - m.backlog;
+    bit due   = !st_last_valid[d] || diff16(m.sent, st_sent_last[d]) >= cfg.status_step - slack ||
+                moved >= cfg.status_step - slack || (m.backlog == 0) != (st_backlog_last[d] == 0) ||
+                now - zero_cross_at[d] <= 8;
+    int sent_before    = st_sent_last[d];
+    int backlog_before = st_backlog_last[d];
+    st_last_valid[d]   = 1;
+    st_sent_last[d]    = m.sent;
+    st_backlog_last[d] = m.backlog;
+    if (due) return;
+    if (now - st_spare_at[d] >= cfg.refresh - 8) begin
+      st_spare_at[d] = now;
+      return;
+    end
+    hit("status_not_due");
+    if (check_status_step)
+      fail(name, $sformatf("STATUS to %0d number %0d: sent %0d and backlog %0d, last STATUS %0d and %0d, STATUS_STEP %0d",
+                           d, m.number, m.sent, m.backlog, sent_before, backlog_before, cfg.status_step));
   endfunction
 
   function void credit_out(msg_t m, longint shown_at);
@@ -495,34 +563,178 @@ class fab_model;
         arrived_at[m.data] = now;
         in_order[m.data]   = rx_up[m.src] && m.seq == rx_head[m.src];
         log_event(m.src, m.seq, 0);
+        classify(m);
       end
       T_STATUS: begin
-        if (!cfg.peer_enable[m.src]) return;
         if (m.init) begin
+          if (!cfg.peer_enable[m.src]) return;
           if (rx_up[m.src]) hit("restart_of_up_flow");
           sb.flush(m.src, cfg.node_id);
+          empty_window(m.src);
           rx_up[m.src] = 1;
           rx_status[m.src].delete();
+          rep_seen[m.src] = 0;
           status_taken(m);
-        end else if (rx_up[m.src] && (!rx_number_seen[m.src] || newer(m.number, rx_number[m.src]))) begin
+        end else if (!rx_up[m.src] || !cfg.peer_enable[m.src]) begin
+          count(C_RX_FLOW_DOWN, m.src);
+        end else if (!rx_number_seen[m.src] || newer(m.number, rx_number[m.src])) begin
           status_taken(m);
+          rep_sent[m.src] = m.sent;
+          rep_seen[m.src] = 1;
+          known(m.src, m.sent);
           // every number below the sent count is known to be sent
           log_event(m.src, m.sent, 0);
+        end else if (rx_status[m.src].size() > 0 && now - rx_status[m.src][$].at <= 8) begin
+          // Link receive passes one STATUS a cycle, taking the links in turn,
+          // so an older number taken on another link within a few cycles may
+          // have reached the credit scheduler first and been in force.
+          status_seen(m);
         end
       end
       T_CREDIT: credit_in(m);
     endcase
   endfunction
 
+  // Numbers below upto are known to be sent from now, which starts their
+  // loss timeout
+  function void known(int s, int upto);
+    int last = rx_head[s];
+    if (known_to[s].size() > 0 && newer(known_to[s][$], last)) last = known_to[s][$];
+    if (!newer(upto, last)) return;
+    known_to[s].push_back(upto);
+    known_at[s].push_back(now);
+  endfunction
+
+  // A missing number known for less than the loss timeout cannot have been
+  // skipped. The block sees arrivals and STATUS a few cycles after the link
+  // handshake, so a margin is kept.
+  function bit may_be_skipped(int s, int seq);
+    for (int i = 0; i < known_to[s].size(); i++)
+      if (newer(known_to[s][i], seq)) return now - known_at[s][i] + 8 >= cfg.loss_timeout;
+    return 0;
+  endfunction
+
+  // Outcome of a DATA arrival by the classification of the specification,
+  // against the head the model knows: the block's head is at or past the
+  // last delivered cell and moves past a missing number only by a skip.
+  function void classify(msg_t m);
+    int s = m.src;
+    if (!rx_up[s] || !cfg.peer_enable[s]) begin
+      count(C_RX_FLOW_DOWN, s);
+      return;
+    end
+    if (diff16(m.seq, rx_head[s]) >= 32768) begin
+      count(C_RX_STALE, s);
+      return;
+    end
+    if (stored[s].exists(m.seq)) begin
+      // a copy: a duplicate while the first is in the window, stale once it
+      // has been chosen for a lane, which takes more than a cycle
+      if (now - stored_at[s][m.seq] <= 1) count(C_RX_DUPLICATE, s);
+      else begin
+        count(C_RX_DUPLICATE, s, 0);
+        count(C_RX_STALE, s, 0);
+      end
+      return;
+    end
+    if (may_be_skipped(s, m.seq)) begin
+      // stored, or stale after a skip; the order of the deliveries tells
+      unsure_seq[m.data] = m.seq;
+      count(C_RX_STALE, s, 0);
+      return;
+    end
+    stored[s][m.seq]    = m.data;
+    stored_at[s][m.seq] = now;
+    known(s, add16(m.seq, 1));
+  endfunction
+
+  // The window of s is emptied. Its stored cells are dropped, except those
+  // already chosen for a lane, which are delivered later, so each counts as
+  // a restart drop only once it is clear that it was not delivered.
+  function void empty_window(int s);
+    int q;
+    if (stored[s].first(q))
+      do begin
+        doomed[stored[s][q]] = 1;
+        count(C_RX_RESTART, s, 0);
+      end while (stored[s].next(q));
+    // an unsure arrival was stale or is dropped now, so both counts stay open
+    begin
+      payload_list_t unsure = unsure_of(s);
+      foreach (unsure[i]) begin
+        count(C_RX_RESTART, s, 0);
+        unsure_seq.delete(unsure[i]);
+      end
+    end
+    stored[s].delete();
+    stored_at[s].delete();
+    known_to[s].delete();
+    known_at[s].delete();
+  endfunction
+
+  function payload_list_t unsure_of(int s);
+    payload_list_t found;
+    foreach (unsure_seq[data]) if (token_src(data) == s) found.push_back(data);
+    return found;
+  endfunction
+
+  // A cell left on a lane: the fate of the cells it passes is settled
+  function void settle_delivery(int s, int seq, bit [31:0] data);
+    if (doomed.exists(data)) begin
+      doomed.delete(data);
+      cnt[C_RX_RESTART][s]--;
+    end
+    if (unsure_seq.exists(data)) begin
+      unsure_seq.delete(data);
+      cnt[C_RX_STALE][s]--;
+    end
+    if (stored[s].exists(seq) && stored[s][seq] == data) begin
+      stored[s].delete(seq);
+      stored_at[s].delete(seq);
+    end
+    begin
+      payload_list_t unsure = unsure_of(s);
+      foreach (unsure[i])
+        if (newer(seq, unsure_seq[unsure[i]])) begin
+          unsure_seq.delete(unsure[i]);
+          cnt_lo[C_RX_STALE][s]++;
+        end
+    end
+    while (known_to[s].size() > 0 && !newer(known_to[s][0], rx_head[s])) begin
+      void'(known_to[s].pop_front());
+      void'(known_at[s].pop_front());
+    end
+  endfunction
+
+  // Once every cell has left: a dropped cell was dropped, and an unsure
+  // arrival that never left was stale
+  function void settle();
+    foreach (doomed[data]) cnt_lo[C_RX_RESTART][token_src(data)]++;
+    doomed.delete();
+    foreach (unsure_seq[data]) cnt_lo[C_RX_STALE][token_src(data)]++;
+    unsure_seq.delete();
+  endfunction
+
+  // A missing tail that the sender's STATUS has made known is skipped once
+  // the traffic has stopped
+  function int lost_tail(int s);
+    if (!rx_up[s] || !rep_seen[s] || !newer(rep_sent[s], rx_head[s])) return 0;
+    return diff16(rep_sent[s], rx_head[s]);
+  endfunction
+
   function void status_taken(msg_t m);
+    status_seen(m);
+    rx_number[m.src]      = m.number;
+    rx_number_seen[m.src] = 1;
+  endfunction
+
+  function void status_seen(msg_t m);
     status_taken_t t;
     t.at      = now;
     t.sent    = m.init ? sb.reachable_head(m.src, cfg.node_id, rx_head[m.src]) : m.sent;
     t.backlog = m.backlog;
     rx_status[m.src].push_back(t);
     while (rx_status[m.src].size() > 1 && now - rx_status[m.src][1].at > HISTORY) void'(rx_status[m.src].pop_front());
-    rx_number[m.src]      = m.number;
-    rx_number_seen[m.src] = 1;
   endfunction
 
   function void credit_in(msg_t m);
@@ -561,8 +773,13 @@ class fab_model;
     seq = sb.deliver(src, cfg.node_id, data, eop, name);
     if (seq < 0) return;
     if (seq == 16'hffff) hit("expected_wrap");
-    if (diff16(seq, rx_head[src]) != 0 && diff16(seq, rx_head[src]) < 32768) hit("gap_skipped");
+    // the head passes a missing number only by skipping it
+    if (diff16(seq, rx_head[src]) != 0 && diff16(seq, rx_head[src]) < 32768) begin
+      hit("gap_skipped");
+      repeat (diff16(seq, rx_head[src])) count(C_RX_LOST, src);
+    end
     rx_head[src] = add16(seq, 1);
+    settle_delivery(src, seq, data);
     log_event(src, seq, 1);
     if (arrived_at.exists(data)) begin
       int latency = int'(now - arrived_at[data]);
@@ -581,6 +798,7 @@ class fab_model;
   endfunction
 
   function void backlog_in(int d, int cells);
+    if ((cells == 0) != (backlog_hist[d][$] == 0)) zero_cross_at[d] = now;
     backlog_hist[d].push_back(cells);
     backlog_hist_at[d].push_back(now);
     while (backlog_hist[d].size() > 1 && now - backlog_hist_at[d][1] > HISTORY) begin
@@ -592,7 +810,10 @@ class fab_model;
   // The receiver flow of s goes down with a peer disable or the node going
   // inactive, and its window is flushed
   function void rx_flow_down(int s);
-    if (rx_up[s]) sb.flush(s, cfg.node_id);
+    if (rx_up[s]) begin
+      sb.flush(s, cfg.node_id);
+      empty_window(s);
+    end
     rx_up[s] = 0;
   endfunction
 
@@ -642,16 +863,16 @@ function void fab_port::sample();
   dest_up_prev = up;
 
   // link transmit
-  for (int l = 0; l < NL; l++)
+  for (int l = 0; l < num_links; l++)
     if (vif.out_valid[l] && vif.out_ready[l]) begin
       model.word_out(l, vif.out_word[l], out_since[l]);
       fabric.send(end_id, l, vif.out_word[l]);
     end
 
   // link receive
-  for (int l = 0; l < NL; l++)
+  for (int l = 0; l < num_links; l++)
     if (vif.in_valid[l] && !vif.in_ready[l]) fabric.stalled(end_id, l);
-  for (int l = 0; l < NL; l++)
+  for (int l = 0; l < num_links; l++)
     if (vif.in_valid[l] && vif.in_ready[l]) begin
       flight_t f;
       in_offered[l] = 0;

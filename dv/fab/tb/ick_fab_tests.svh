@@ -41,6 +41,7 @@ class fab_tests;
   // Every node enables exactly the nodes that exist.
   task start(int num_peers, int timeout = 200, int refresh = 400);
     bit [31:0] present = 0;
+    if (num_peers > num_nodes - 1) num_peers = num_nodes - 1;
     // the throughput targets assume a fabric that loses nothing
     if ($test$plusargs("NO_DISCARD")) env.fabric.queue_grace = 100000;
     foreach (env.cfgs[i]) begin
@@ -48,7 +49,7 @@ class fab_tests;
       present[env.cfgs[i].node_id] = 1;
     end
     for (int k = 0; k < num_peers; k++) begin
-      fab_node n = env.add_peer((self + 1 + k) % NN);
+      fab_node n = env.add_peer((self + 1 + k) % num_nodes);
       set_times(n.cfg, base_quiet + 40, timeout, refresh);
       n.cfg.enable = 0;
       present[n.node_id()] = 1;
@@ -58,6 +59,13 @@ class fab_tests;
       env.peers[k].cfg.peer_enable = present;
       env.peers[k].reset();
     end
+    // with fewer links than lanes and control messages, a cell can find
+    // every link register busy, and only then is its placement late
+    if (num_links < MAX_LINKS)
+      foreach (env.models[i]) begin
+        env.models[i].check_tx_latency = 0;
+        env.models[i].expire_after     = 64;
+      end
     env.reset_all();
     foreach (env.ports[i]) env.configure(i);
     foreach (env.peers[k]) env.peers[k].cfg.enable = 1;
@@ -75,7 +83,7 @@ class fab_tests;
     env.finish_checks(name);
     foreach (env.ports[i]) begin
       bit [31:0] v;
-      if (counters) env.check_counters(i, 0, clean);
+      if (counters) env.check_counters(i);
       env.check_status(i);
       env.ports[i].apb.read(R_ERROR, v);
       if (clean && v[1:0] != 0) fail(env.ports[i].name, $sformatf("sticky errors %08h", v));
@@ -150,6 +158,7 @@ class fab_tests;
       "fab_first_access":         t_first_access();
       "fab_register_map":         t_register_map();
       "fab_header_errors":        t_header_errors();
+      "fab_status_step":          t_status_step();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     env.summary();
@@ -244,7 +253,7 @@ class fab_tests;
     foreach (env.ports[i]) begin
       env.ports[i].apb.read(R_ERROR, v);
       check(v[0] == 0, $sformatf("%s: sticky OUT_OF_WINDOW set", env.ports[i].name));
-      for (int s = 0; s < NN; s++) env.check_counter(i, C_RX_OUT_OF_WINDOW, s, 0);
+      for (int s = 0; s < num_nodes; s++) env.check_counter(i, C_RX_OUT_OF_WINDOW, s, 0);
     end
   endtask
 
@@ -288,21 +297,7 @@ class fab_tests;
     env.fabric.p_loss_ctrl = 0.0;
     env.drain(name, 20000);
     env.finish_checks(name);
-    foreach (env.ports[i]) begin
-      for (int k = 0; k < NL; k++) begin
-        env.check_counter(i, C_LINK_SENT, k);
-        env.check_counter(i, C_LINK_RECEIVED, k);
-        env.check_counter(i, C_LINK_CHECK_ERROR, k);
-      end
-      foreach (env.ports[j])
-        if (i != j) begin
-          int s = env.cfgs[j].node_id;
-          int d = env.cfgs[i].node_id;
-          env.check_counter(i, C_RX_DELIVERED, s);
-          env.check_lost(i, s);
-          env.check_counter(i, C_TX_SENT, s);
-        end
-    end
+    foreach (env.ports[i]) env.check_counters(i);
     no_window_errors();
     check(env.sb.total_delivered() > 10000, "too few cells delivered end to end");
   endtask
@@ -335,7 +330,10 @@ class fab_tests;
     end
     env.drain(name, 20000);
     env.finish_checks(name);
-    foreach (env.ports[i]) env.check_status(i);
+    foreach (env.ports[i]) begin
+      env.check_counters(i);
+      env.check_status(i);
+    end
     no_window_errors();
   endtask
 
@@ -376,7 +374,7 @@ class fab_tests;
     figure("cells granted per cycle", real'(model.granted_total - g0) / real'(now - c0), "cells/cycle", "2.0");
     begin
       longint st = 0;
-      for (int l = 0; l < NL; l++) st += env.fabric.stalls[dut.end_id][l];
+      for (int l = 0; l < num_links; l++) st += env.fabric.stalls[dut.end_id][l];
       figure("link receive cycles not ready", real'(st), "link-cycles", "none");
     end
     check(share >= 0.99, $sformatf("receive lanes delivered on %0.3f%% of lane-cycles", 100.0 * share));
@@ -401,7 +399,7 @@ class fab_tests;
     longint total = 0;
     int weights [4] = '{1, 2, 4, 8};
     dut.cfg.rate = 384;
-    for (int k = 0; k < 4; k++) dut.cfg.weight[(self + 1 + k) % NN] = weights[k];
+    for (int k = 0; k < 4; k++) dut.cfg.weight[(self + 1 + k) % num_nodes] = weights[k];
     start(4);
     traffic_to_dut(U_SATURATE, 1.0);
     env.cycles(1500);
@@ -578,7 +576,7 @@ class fab_tests;
     traffic_to_dut(U_BERNOULLI, 0.3);
     traffic_from_dut(U_BERNOULLI, 0.3);
     env.cycles(1000);
-    for (int l = 1; l < NL; l += 2) begin
+    for (int l = 1; l < num_links; l += 2) begin
       dut.link_up[l] = 0;
       env.cycles(800);
       dut.link_up[l] = 1;
@@ -593,7 +591,7 @@ class fab_tests;
     env.set_link_enable(0, 4'b1111);
     env.cycles(800);
     finish();
-    for (int l = 0; l < NL; l++) env.check_counter(0, C_LINK_DISCARDED, l);
+    for (int l = 0; l < num_links; l++) env.check_counter(0, C_LINK_DISCARDED, l);
     dut.apb.read(R_ERROR, v);
     figure("words discarded on link down", real'(model.cnt[C_LINK_DISCARDED][1] + model.cnt[C_LINK_DISCARDED][3]),
            "words", "counted");
@@ -649,7 +647,7 @@ class fab_tests;
     env.set_peer_enable(0, mask);
     env.wait_up(name, up_limit(dut.cfg.refresh));
     env.cycles(1500);
-    finish(20000, 0);
+    finish();
     env.check_counter(0, C_RX_DELIVERED, p);
     env.check_counter(0, C_TX_SENT, p);
   endtask
@@ -813,7 +811,7 @@ class fab_tests;
     dut.apb.read(R_ERROR, v);
     check(v[1] == 0, "sticky NO_CREDIT not cleared by writing one");
     dut.hold_backlog = 0;
-    finish(20000, 0);
+    finish();
   endtask
 
   // Two CREDITs for one destination in one cycle, beside a transmit to it
@@ -925,7 +923,7 @@ class fab_tests;
       m.data = f.last_data;
       for (int i = 0; i < env.sb.pending[p][self].size(); i++)
         if (env.sb.pending[p][self][i].data == m.data) m.eop = env.sb.pending[p][self][i].eop;
-      env.fabric.inject(dut.end_id, (f.last_link + 1) % NL, encode(m), 0, 39);
+      env.fabric.inject(dut.end_id, (f.last_link + 1) % num_links, encode(m), 0, 39);
       env.cycles(200);
     end
     finish(20000, 1, 0);
@@ -956,7 +954,7 @@ class fab_tests;
       dut.rx_stall = 0;
       env.cycles(600);
     end
-    finish(20000, 0);
+    finish();
     dut.apb.read(counter_addr(C_RX_DELIVERED, p), delivered_v);
     dut.apb.read(counter_addr(C_RX_RESTART, p), restart_v);
     figure("cells dropped by restarts", real'(restart_v), "cells", "every stored cell delivered or dropped once");
@@ -999,7 +997,7 @@ class fab_tests;
     while (peer(0).tx_state[self] != S_UP) env.cycles(1);
     dut.rx_stall = 0;
     env.cycles(1500);
-    finish(20000, 0);
+    finish();
     dut.apb.read(counter_addr(C_RX_RESTART, p), v);
     figure("cells dropped by the restart", real'(v), "cells", "> 0");
     check(v > 0 && longint'(v) == env.sb.flushed[p][self],
@@ -1029,7 +1027,7 @@ class fab_tests;
       dut.rx_stall = 0;
       env.cycles(800);
     end
-    finish(20000, 0);
+    finish();
     env.check_counter(0, C_RX_STALE, p, 0);
     env.check_counter(0, C_RX_LOST, p, 0);
     env.check_counter(0, C_RX_OUT_OF_WINDOW, p, 0);
@@ -1112,6 +1110,7 @@ class fab_tests;
     env.cycles(8);
     model.reset();
     dut.clear_upstream();
+    dut.active_from = -1;
     dut.vif.rst_n <= 1;
     dut.apb.read(R_ID, v);
     check(v == ID_VALUE, $sformatf("first read after core reset: ID %08h", v));
@@ -1129,6 +1128,7 @@ class fab_tests;
     env.sb.flush_node(self);
     model.reset();
     dut.clear_upstream();
+    dut.active_from = -1;
     env.cycles(3);
     dut.apb.read(R_ID, v, 1);
     check(v == 0, "read in core reset returned data");
@@ -1253,6 +1253,16 @@ class fab_tests;
     check(v == 0, "counter not cleared by a write");
   endtask
 
+  // STATUS messages from the block under steady traffic to four peers, each
+  // due by the triggers of section 7.3 of the specification
+  task t_status_step();
+    start(4);
+    model.check_status_step = 1;
+    traffic_from_dut(U_ONOFF, 0.4);
+    env.cycles(4000);
+    finish();
+  endtask
+
   // Words with a bad header are dropped and counted per link
   task t_header_errors();
     int p;
@@ -1263,16 +1273,16 @@ class fab_tests;
       msg_t m = msg_blank(T_DATA, p, self);
       case (k % 3)
         0: m.kind = T_NONE;
-        1: m.dst  = (self + 7) % NN;
+        1: m.dst  = (self + 7) % num_nodes;
         2: m.src  = self;
       endcase
       m.seq  = 9;
       m.data = token(p, self, 4100000 + k);
-      env.fabric.inject(dut.end_id, k % NL, encode(m), 0, 30);
+      env.fabric.inject(dut.end_id, k % num_links, encode(m), 0, 30);
       env.cycles(20);
     end
     env.cycles(200);
     finish();
-    for (int l = 0; l < NL; l++) env.check_counter(0, C_LINK_HEADER_ERROR, l, 3);
+    for (int l = 0; l < num_links; l++) env.check_counter(0, C_LINK_HEADER_ERROR, l, 3);
   endtask
 endclass
