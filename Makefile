@@ -139,15 +139,35 @@ pnr:
 # Coverage
 # -----------------------------------------------------------------------------
 # Each block is measured on its own rtl/ files. The fabric interface is
-# measured over its top-level tests, which reach every unit.
-FAB_COVERAGE_TESTS = $(shell tools/run_tests --list 'dv/fab/tb/*' | grep -v '^xfail' | \
-                       awk '{ print $$1 "/" $$3 }' | sort -u)
+# measured over its top-level tests, which reach every unit. With TESTS set, a
+# block whose folders hold none of the named tests is not measured, and the
+# target fails when neither block holds one.
+TM_DV_DIRS  = dv/tb dv/unit
+FAB_DV_DIRS = dv/fab/tb
+
+# $(1) block, $(2) output folder, $(3) test folders
+define coverage_block
+if [ -n "$(TESTS)" ]; then \
+    selected=$$(DV_DIRS="$(3)" tools/run_tests --list $(TESTS) | grep -v '^xfail ') || true; \
+    DV_DIRS="$(3)" tools/run_tests --list $(TESTS) >/dev/null || exit 1; \
+  else \
+    selected=all; \
+  fi; \
+  if [ -z "$$selected" ]; then \
+    echo "coverage: $(1): no test selected, not measured"; \
+  else \
+    echo "coverage: $(1)"; \
+    COVERAGE_OUT=build/coverage/$(2) DV_DIRS="$(3)" tools/coverage $(TESTS); \
+  fi
+endef
 
 coverage:
-	@echo "coverage: traffic manager"
-	@COVERAGE_OUT=build/coverage/tm DV_DIRS="dv/tb dv/unit" tools/coverage $(TESTS)
-	@echo "coverage: fabric interface"
-	@COVERAGE_OUT=build/coverage/fab DV_DIRS="dv/fab/tb" tools/coverage $(or $(TESTS),$(FAB_COVERAGE_TESTS))
+	@if [ -n "$(TESTS)" ] && [ -z "$$(DV_DIRS="$(TM_DV_DIRS) $(FAB_DV_DIRS)" tools/run_tests --list $(TESTS) | \
+	    grep -v '^xfail ')" ]; then \
+	  echo "coverage: no test selected by TESTS"; exit 1; \
+	fi
+	@$(call coverage_block,traffic manager,tm,$(TM_DV_DIRS))
+	@$(call coverage_block,fabric interface,fab,$(FAB_DV_DIRS))
 
 # -----------------------------------------------------------------------------
 # Formal proofs
