@@ -21,7 +21,8 @@ The testbench is built from the parts below.
    ===================  ========================  ======================================================
    Part                 File                      Function
    ===================  ========================  ======================================================
-   Top level            tb_top.sv                 Clocks, one to four blocks, bound checker, watchdog
+   Top level            tb_top.sv                 Clocks, one to four blocks, bound checker, watchdog,
+                                                  node fields and link words of a smaller block
    Interface            ick_fab_if.sv             Pins of one block at the product widths
    Scoreboard           ick_fab_scoreboard.svh    End-to-end order, delivery and loss of every flow
    Fabric model         ick_fab_fabric.svh        Planes with delay, loss, check errors, repeated
@@ -68,6 +69,15 @@ its check error set, repeat a control message with a delay of its own, take a
 link down (losing what is in flight on it) and apply directed faults that
 drop or delay chosen messages by type, flow, sequence number and flag.
 
+A block becomes active a quiet time after the write that enables it is
+served, and the served cycle lies somewhere inside the APB transfer. The port
+agent therefore offers no new link word from the start of the transfer plus
+the quiet time less 8 cycles to its end plus the quiet time plus 4 cycles,
+and the model takes the block as active from the end of that span. A write of
+``PEER_ENABLE`` or ``NODE_CONTROL`` that stops flows holds the link words back
+in the same way, from 8 cycles before the transfer to 3 cycles after it. A
+held word waits as behind a link that is not ready.
+
 The upstream of a block holds a queue and a credit counter per destination.
 It counts one credit per ``m_credit`` pulse, discards its credits when
 ``m_dest_up`` falls, and presents a cell only with a credit, holding it until
@@ -88,9 +98,10 @@ cell that leaves a receiver must be its flow's oldest outstanding cell, or
 every older one must have been lost by the fabric, or dropped by a restart or
 reset that the test made. This checks order, delivery once, and that a cell is
 missing only when the fabric lost it. At the end of a test every cell that was
-not lost must have been delivered, and ``RX_LOST`` of each flow must equal the
-number of its cells that the fabric lost. The payload of each cell names its
-source, destination and index in the flow.
+not lost must have been delivered, and the model's ``RX_LOST`` of each flow
+must lie between the cells of the flow that the fabric lost and that number
+plus the lost cells that a restart may have dropped before their skip. The
+payload of each cell names its source, destination and index in the flow.
 
 3.2 Reference model
 -------------------
@@ -122,9 +133,13 @@ ports. The checks it makes are listed below.
                                    refresh period
    Receive lanes                   Through the scoreboard; an in-order cell leaves at most 8       8.4
                                    cycles after its link handshake
-   Counters                        Each read lies between the model's counts at the start and      11.4
-                                   the end of the APB transfer; exact once traffic has stopped
+   Counters                        Every counter of every flow and link (section 3.3 below)        11.4
    ==============================  ==============================================================  ========
+
+Link receive passes one STATUS a cycle and takes the links in turn, so an
+older STATUS taken on another link within 8 cycles of a newer one may have
+reached the credit scheduler first. Its demand is then also taken as in
+force.
 
 Link backpressure lets a word held on one link leave after a later word on
 another, so STATUS numbers may arrive out of turn for a short time and CREDIT
@@ -134,9 +149,64 @@ The model also counts cover points and prints them at the end of each test on
 lines that begin with ``COVER``: two cells to one destination in one cycle,
 two CREDITs from one source in one cycle, STATUS and CREDIT messages out of
 turn, ACKs, RESYNCs sent and taken, restarts of a flow that is up,
-destinations going down, skipped gaps and the wrap of both counts.
+destinations going down, skipped gaps, the wrap of both counts, and STATUS
+messages that no trigger of section 7.3 explains.
 
-3.3 Bound checker
+3.3 Counters
+------------
+
+The model counts every counter of the block from the events at the ports, by
+the rules of section 11.4 of the specification. A read while traffic runs
+must lie between the model's counts at the start and the end of the APB
+transfer, because the served cycle lies between them. A count that the model
+cannot settle when the event happens is kept as a range: its upper count
+takes the event at once and its lower count only once the outcome is known.
+At the end of every test that reads counters, after the drain, every counter
+of the block is read for every other node and every link and compared with
+the model. The counters and their predictions are listed below.
+
+.. table:: Counter predictions
+
+   ===================  ===========================================================  =============
+   Counter              Predicted from                                               At the end
+   ===================  ===========================================================  =============
+   RX_DELIVERED         Receive lane handshakes                                      Exact
+   RX_LOST              Numbers passed over between cells that leave in turn,        Exact
+                        plus the tail that the last STATUS taken has made known
+   RX_STALE             Arrivals older than the last cell delivered; an arrival      Exact, except
+                        whose number has been known for the loss timeout less 8      copies
+                        cycles is stale if a later cell leaves first
+   RX_DUPLICATE         An arrival of a stored number within one cycle of it         Exact, except
+                                                                                     copies
+   RX_OUT_OF_WINDOW     None                                                         Zero
+   RX_FLOW_DOWN         DATA and STATUS without INIT taken while the receiver flow   Exact
+                        is DOWN or the peer disabled
+   RX_RESTART           Stored cells that never leave after their window was         Exact
+                        emptied by an INIT or a peer disable
+   TX_SENT              DATA words on the links                                      Exact
+   TX_NO_CREDIT         A cell taken without a credit to a flow that stayed up and   Exact
+                        not sent
+   TX_FLOW_DOWN         A cell taken with ``m_dest_up`` low in its cycle and the     Exact
+                        one before, or taken with a credit and not sent
+   LINK_*               Link handshakes, check errors, header errors, discards       Exact
+   ===================  ===========================================================  =============
+
+Three counts are not exact. ``RX_LOST`` is not read while traffic runs,
+because the block may skip a missing head at any time within the loss timing
+of section 8.3, and the skip shows at the ports only when a later cell of the
+flow leaves. A copy of a stored cell that arrives more than a cycle after it
+is a duplicate while the first copy is in the window, and stale once that copy
+has been chosen for a lane, which the ports do not show, so ``RX_STALE`` and
+``RX_DUPLICATE`` each have a range of one per such copy. Only
+``fab_same_bank_arrivals`` sends copies. An arrival that may be stale and is
+followed by a restart of its window before a later cell leaves widens
+``RX_STALE`` and ``RX_RESTART`` by one each. The transmit drop counts are
+exact because the upstream sends only with a credit, and the scripted cells
+of ``fab_two_cells_one_credit`` go to a flow that stays up. A cell taken
+without a credit while its flow changes state would add to the upper count
+of the drop cause that the model guesses.
+
+3.4 Bound checker
 -----------------
 
 The checker is bound to every ``ick_fab`` instance in every test. Its
@@ -180,16 +250,20 @@ Specification. Figures are printed by each test on lines that begin with
    ==============================  ======  ==========================================================  ========
    fab_env_selftest                1       Four peer nodes through a lossy fabric with a peer reset,   none
                                            without the block: order, loss and LOST counts
-   fab_smoke                       1, 2    Four peers, light traffic both ways; node 5 in seed 2       4 to 9
+   fab_smoke                       1, 2,   Four peers, light traffic both ways; node 5 in seed 2;      4 to 9
+                                   4       seed 4 at 8 nodes, 2 links and ``WINDOW`` 1,024
    fab_random                      1 to 4  Eight peers, loss, check errors, lost and repeated control  6, 8
                                            messages, link and consumer backpressure, on/off sources;
                                            seed 3 at ``WINDOW`` 16, seed 4 with both readies together
+   fab_random                      6       Seven peers as above at 8 nodes, 2 links and ``WINDOW``     2, 6, 8
+                                           1,024
    fab_system                      1 to 4  Four blocks, every flow end to end with loss and repeats;   13
-                                           seeds 2 and 4 send most cells to one block, seeds 3 and 4
-                                           take both readies together
+                                           every counter of every block at the end; seeds 2 and 4
+                                           send most cells to one block, seeds 3 and 4 take both
+                                           readies together
    fab_system_reset                1, 2    Four blocks, two of them reset and configured again under   3.2, 6.4
-                                           traffic; every flow end to end; seed 2 takes both readies
-                                           together
+                                           traffic; every flow end to end and every counter at the
+                                           end; seed 2 takes both readies together
    fab_tx_full_rate                1       Both lanes accept on every cycle, random destinations       4.2, 13
    fab_rx_rate                     1       Eight saturating sources, receive lanes busy at least 99%   13
    fab_latency                     1       Lane to link at most 4, link to lane at most 8, CREDIT to   13
@@ -245,6 +319,10 @@ Specification. Figures are printed by each test on lines that begin with
                                            unmapped offsets, counter clear
    fab_header_errors               1       Words with type 0, another destination or the own source    8.1
                                            dropped and counted per link
+   fab_status_step                 1       On/off traffic from the block to four peers: every STATUS   7.3
+                                           without INIT due to a zero crossing of the backlog, a move
+                                           of half ``STATUS_STEP`` or more in the sent count or the
+                                           backlog, or the refresh (one a period)
    ==============================  ======  ==========================================================  ========
 
 Findings F4 and F5 of the design review are covered by ``fab_credit_shares``,
@@ -283,8 +361,22 @@ assume. The measured column gives the value of seed 1.
 6. Known failures
 =================
 
-No run is marked ``xfail``. Two groups of runs failed when the units were
-first joined, and each was settled by the specification.
+The run below is marked ``xfail``.
+
+.. table:: Runs marked xfail
+
+   ===============  ====  ==================================================================
+   Test             Seed  Failure
+   ===============  ====  ==================================================================
+   fab_status_step  1     After a STATUS due to the sent count, the block sends one or two
+                          more STATUS messages to the same destination in the next cycles,
+                          with the sent count and backlog moved by 1 or 2 or not at all
+                          (numbers 10 and 11 to node 1 carry sent 52 and backlog 21 each).
+                          165 of the 620 STATUS messages of the run are not due.
+   ===============  ====  ==================================================================
+
+Two groups of runs failed when the units were first joined, and each was
+settled by the specification.
 
 * The consumer of the testbench drew the two receive lane readies apart,
   and a lane 1 cell taken alone left before the older cell of its source on
@@ -304,16 +396,19 @@ Line and branch coverage of ``rtl/fab/`` is taken by ``make coverage`` over
 the top-level tests under Verilator, with the design alone instrumented. The
 unit testbenches are not rebuilt for coverage, because their size variants
 would cost one build each and the top-level tests already reach every unit.
-The four-block system runs are left out of the coverage runs: under
-Verilator the model of one node sees that node's ACK before it has taken the
-INIT that caused it, at the edge of the node's activation, while the same
-runs pass in the simulator.
+The four-block system runs are included and add one build.
 
 The runs ``fab_smoke`` seed 3 and ``fab_random`` seed 5 start from a random
 state of the block (the runner's ``twostate`` option). The block runs at
-the product size and at ``WINDOW`` 16. Other sizes of ``NUM_NODES`` and
-``NUM_LINKS`` are not run at the top level, because the testbench's
-interface has the product widths. They run in the unit testbenches.
+the product size, at ``WINDOW`` 16, and at 8 nodes with 2 links and a
+window of 1,024 cells (``fab_smoke`` seed 4 and ``fab_random`` seed 6, one
+more build). The testbench keeps the product widths. The top level converts
+the node fields and link words of a smaller block, and the environment uses
+only the first ``NUM_NODES`` node numbers and ``NUM_LINKS`` links. With two
+links the lanes and the control messages can fill every link register, so
+the placement latency of section 7.4 of the specification is not checked at
+that size. The register map, the figures and the system runs are run at the
+product size only, and other sizes run in the unit testbenches.
 
 Every fabric checker of ``dv/fab/checkers/`` is bound in every top-level
 test, so the unit assertions run at the top level too. A checker holds its

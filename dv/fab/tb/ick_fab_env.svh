@@ -70,12 +70,15 @@ function void fab_port::drive();
     end
 
   // links; a link taken down loses what is on its way to it
-  for (int l = 0; l < NL; l++) begin
+  for (int l = 0; l < num_links; l++) begin
+    bit held = in_held();
     if (fabric.link_ok[end_id][l] != link_up[l]) fabric.set_link(end_id, l, link_up[l]);
     vif.link_up[l]   <= link_up[l];
     vif.out_ready[l] <= link_up[l] && chance(p_link_ready);
+    // a word held back waits as behind a link that is not ready
+    if (held && !in_offered[l] && fabric.head(end_id, l, f)) fabric.stalled(end_id, l);
     // a word once offered is held until taken, however late it gets
-    if (link_up[l] && (in_offered[l] || fabric.expire(end_id, l)) && fabric.head(end_id, l, f)) begin
+    if (link_up[l] && (in_offered[l] || (!held && fabric.expire(end_id, l))) && fabric.head(end_id, l, f)) begin
       in_offered[l] = 1;
       vif.in_valid[l] <= 1;
       vif.in_word[l]  <= f.word;
@@ -176,7 +179,7 @@ class fab_env;
         @(negedge vifs[0].clk);
         now++;
         foreach (ports[i]) begin
-          for (int l = 0; l < NL; l++) begin
+          for (int l = 0; l < num_links; l++) begin
             // a word that vanished without a handshake was discarded by a link going down
             if (ports[i].vif.rst_n !== 1'b1) ports[i].out_shown[l] = 0;
             if (ports[i].out_shown[l] && ports[i].vif.out_valid[l] !== 1'b1)
@@ -189,7 +192,7 @@ class fab_env;
             end
           end
           ports[i].sample();
-          for (int l = 0; l < NL; l++)
+          for (int l = 0; l < num_links; l++)
             if (ports[i].vif.out_valid[l] && ports[i].vif.out_ready[l]) ports[i].out_shown[l] = 0;
         end
         @(posedge vifs[0].clk);
@@ -275,18 +278,35 @@ class fab_env;
     if (enable) enable_dut(i);
   endtask
 
+  // The enable acts two cycles after the write is served, which is between
+  // the start and the end of the transfer, and the node is active a quiet
+  // time later.
   task enable_dut(int i);
     fab_port p = ports[i];
     p.apb.write(R_NODE_CONTROL, 1);
     p.active_from = now + p.cfg.quiet + 4;
+    p.hold_from   = p.apb.started_at + p.cfg.quiet - 8;
+    p.hold_until  = p.active_from;
   endtask
 
   task disable_dut(int i);
     fab_port p = ports[i];
+    hold_links(i);
     p.apb.write(R_NODE_CONTROL, 0);
+    cycles(3);
     p.active_from = -1;
     sb.flush_node(p.cfg.node_id);
     for (int s = 0; s < NN; s++) models[i].rx_flow_down(s);
+    p.hold_until = now;
+  endtask
+
+  // No link word is offered to a block from here until hold_until is set,
+  // so words taken before the hold have left its link FIFOs before a
+  // configuration write can be served
+  task hold_links(int i);
+    ports[i].hold_from  = now;
+    ports[i].hold_until = 64'sd1 << 62;
+    cycles(8);
   endtask
 
   // A live change of the link enables
@@ -303,7 +323,9 @@ class fab_env;
   task set_peer_enable(int i, bit [31:0] mask);
     fab_port p = ports[i];
     bit [31:0] was = p.cfg.peer_enable;
+    hold_links(i);
     p.apb.write(R_PEER_ENABLE, mask);
+    cycles(3);
     for (int s = 0; s < NN; s++)
       if (was[s] && !mask[s]) begin
         models[i].rx_flow_down(s);
@@ -311,6 +333,7 @@ class fab_env;
         sb.flush(p.cfg.node_id, s);
       end
     p.cfg.peer_enable = mask;
+    p.hold_until = now;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -418,6 +441,7 @@ class fab_env;
       cycles(1);
     end
     cycles(2 * settle + 16);
+    foreach (models[i]) models[i].settle();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -433,6 +457,8 @@ class fab_env;
     hi = models[i].cnt[c][index];
     // a cell is counted at its lane handshake, and seen on a link later
     if (c == C_TX_SENT) hi = models[i].taken[index];
+    // a cell that has not shown on a link yet may still be dropped
+    if (c == C_TX_NO_CREDIT || c == C_TX_FLOW_DOWN) hi += models[i].tx_wait[index].size();
     // a clearing write dropped the count of one cycle inside its transfer
     lo -= models[i].clr_hi[c][index];
     hi -= models[i].clr_lo[c][index];
@@ -440,43 +466,56 @@ class fab_env;
       lo = want;
       hi = want;
     end
+    if ($test$plusargs("COUNTER_TRACE") && v != 0)
+      note(ports[i].name, $sformatf("%s[%0d] reads %0d, model %0d to %0d", c.name(), index, v, lo, hi));
     if (longint'(v) < (lo & 32'hffffffff) || longint'(v) > (hi & 32'hffffffff))
       fail(ports[i].name, $sformatf("%s[%0d] reads %0d, model %0d to %0d", c.name(), index, v, lo, hi));
   endtask
 
-  // Cells that were lost in a flow that then restarted were skipped, or
-  // dropped by the restart, so they widen the range.
+  // Once the traffic has stopped every missing number has been skipped, so
+  // RX_LOST is exact. The scoreboard bounds it from the cells the fabric
+  // lost, which a restart may have dropped before they were skipped.
   task check_lost(int i, int s);
-    bit [31:0] v;
     int self = ports[i].cfg.node_id;
+    longint want = models[i].cnt[C_RX_LOST][s] + models[i].lost_tail(s);
     longint lo = sb.lost[s][self] - models[i].lost_base[s] + sb.tail_lost(s, self);
     longint hi = lo + sb.lost_maybe[s][self] - models[i].maybe_base[s] + sb.tail_lost(s, self, 1);
-    ports[i].apb.read(counter_addr(C_RX_LOST, s), v);
-    if (longint'(v) < lo || longint'(v) > hi)
-      fail(ports[i].name, $sformatf("C_RX_LOST[%0d] reads %0d, model %0d to %0d", s, v, lo, hi));
+    if (want < lo || want > hi)
+      fail(ports[i].name, $sformatf("model RX_LOST[%0d] of %0d outside the cells the fabric lost, %0d to %0d", s, want,
+                                    lo, hi));
+    check_counter(i, C_RX_LOST, s, want);
   endtask
+
+  // Nodes that a block exchanges flows with
+  function void others(int i, ref int ids[$]);
+    ids.delete();
+    foreach (peers[k]) ids.push_back(peers[k].node_id());
+    foreach (ports[j]) if (j != i) ids.push_back(ports[j].cfg.node_id);
+  endfunction
 
   // With live set the traffic still runs, and RX_LOST, which the model
   // learns only when a later cell leaves, is not read.
-  task check_counters(int i, bit live = 0, bit clean = 1);
-    for (int k = 0; k < NL; k++) begin
+  task check_counters(int i, bit live = 0);
+    int ids [$];
+    for (int k = 0; k < num_links; k++) begin
       check_counter(i, C_LINK_SENT, k);
       check_counter(i, C_LINK_RECEIVED, k);
       check_counter(i, C_LINK_CHECK_ERROR, k);
       check_counter(i, C_LINK_HEADER_ERROR, k);
     end
-    foreach (peers[k]) begin
-      int n = peers[k].node_id();
-      int self = ports[i].cfg.node_id;
+    others(i, ids);
+    foreach (ids[k]) begin
+      int n = ids[k];
       check_counter(i, C_TX_SENT, n);
       check_counter(i, C_TX_NO_CREDIT, n);
+      check_counter(i, C_TX_FLOW_DOWN, n);
       check_counter(i, C_RX_DELIVERED, n);
       if (!live) check_lost(i, n);
+      check_counter(i, C_RX_STALE, n);
+      check_counter(i, C_RX_DUPLICATE, n);
       check_counter(i, C_RX_OUT_OF_WINDOW, n, 0);
-      if (clean) begin
-        check_counter(i, C_RX_STALE, n, 0);
-        check_counter(i, C_RX_DUPLICATE, n, 0);
-      end
+      check_counter(i, C_RX_FLOW_DOWN, n);
+      check_counter(i, C_RX_RESTART, n);
     end
   endtask
 
@@ -496,7 +535,7 @@ class fab_env;
     ports[i].apb.read(R_RX_FLOW_UP, v);
     for (int s = 0; s < NN; s++) flow_up[s] = models[i].rx_up[s];
     if (v != flow_up) fail(ports[i].name, $sformatf("RX_FLOW_UP reads %08h, model %08h", v, flow_up));
-    for (int w = 0; w < 2; w++) begin
+    for (int w = 0; w < (num_nodes + 15) / 16; w++) begin
       ports[i].apb.read(R_TX_FLOW_STATE + 4 * w, v);
       for (int k = 0; k < 16; k++) begin
         int d = 16 * w + k;
@@ -506,7 +545,7 @@ class fab_env;
       end
     end
     ports[i].apb.read(R_LINK_UP, v);
-    for (int l = 0; l < NL; l++)
+    for (int l = 0; l < num_links; l++)
       if (v[l] != ports[i].link_up[l]) fail(ports[i].name, $sformatf("LINK_UP reads %08h", v));
   endtask
 
