@@ -835,10 +835,9 @@ from flops. The layout size synthesizes to 66,511 cells, 12,846 flip-flops
 and 12,892 um2, of which the 16 macros take 3,669 um2, and meets 400 MHz by
 the layout estimate with +6 ps (``make synth``, build ``fab-layout``).
 
-The gate-level test runs on a netlist synthesized at product size, because
-the top-level testbench has the product widths of ``NUM_NODES`` and
-``NUM_LINKS``. The routed layout-size netlist is checked against the RTL by
-the equivalence checker instead.
+The same layout-size netlist is laid out, proved equal to the RTL after
+routing, and run from X in ``fab_smoke`` with the top-level testbench set to
+the layout size.
 
 8.2 Figures
 -----------
@@ -866,11 +865,11 @@ layout size, at 400 MHz on ASAP7, with the constraints of
    Equivalence of the routed netlist with      equivalent            equivalent, the 16
    the RTL                                                           macros compared at
                                                                      their pins
-   Gate-level ``fab_smoke`` from X, product    passes, control       passes, every
-   size                                        outputs known after   control output
+   Gate-level ``fab_smoke`` from X             passes, control       passes, every
+                                               outputs known after   control output
                                                reset                 known after reset
    ==========================================  ====================  ====================
 
-The two syntheses, layout, figures, equivalence check and gate-level test
-took 4.4 minutes on 4 cores, of which the layout took 2.3 minutes and the
-equivalence check 43 s.
+The synthesis, layout, figures, equivalence check and gate-level test took
+about 4 minutes on 4 cores, of which the layout took under 3 minutes and the
+equivalence check under one.
