@@ -10,6 +10,7 @@ include tools/tools.mk
 
 RTL_LIST       ?= rtl/ick_tm.f
 LAYOUT_PARAMS  := -GNUM_CELLS=4096 -GDESC_PER_POOL=2048
+FAB_LAYOUT_PARAMS := -GNUM_NODES=8 -GWINDOW=128
 MACRO_MODEL    := syn/models/fakeregfile_64x64.v
 CHECKERS       := $(sort $(wildcard dv/checkers/*.sv))
 TESTS          ?=
@@ -38,11 +39,11 @@ check-tools:
 # Lint
 # -----------------------------------------------------------------------------
 # Each shipped build is linted: the traffic manager at product and layout
-# sizes and the fabric interface at product size, each with and without the
-# register-file macros. A build is <block>-<variant>.
+# sizes and the fabric interface at product and layout sizes, each with and
+# without the register-file macros. A build is <block>-<variant>.
 FAB_LIST       := rtl/fab/ick_fab.f
 LINT_BUILDS    := tm-product tm-layout tm-product-macros tm-layout-macros \
-                  fab-product fab-product-macros
+                  fab-product fab-layout fab-product-macros fab-layout-macros
 LINT_TOP_tm    := ick_tm
 LINT_TOP_fab   := ick_fab
 LINT_LIST_tm   := $(RTL_LIST)
@@ -52,7 +53,9 @@ LINT_ARGS_tm-layout         := $(LAYOUT_PARAMS)
 LINT_ARGS_tm-product-macros := +define+ICK_USE_MACROS $(MACRO_MODEL)
 LINT_ARGS_tm-layout-macros  := +define+ICK_USE_MACROS $(MACRO_MODEL) $(LAYOUT_PARAMS)
 LINT_ARGS_fab-product        :=
+LINT_ARGS_fab-layout         := $(FAB_LAYOUT_PARAMS)
 LINT_ARGS_fab-product-macros := +define+ICK_USE_MACROS $(MACRO_MODEL)
+LINT_ARGS_fab-layout-macros  := +define+ICK_USE_MACROS $(MACRO_MODEL) $(FAB_LAYOUT_PARAMS)
 
 lint_block = $(word 1,$(subst -, ,$(1)))
 

@@ -59,8 +59,8 @@ module ick_fab_credit_sched #(
   localparam SIZE_W = (OCC_W > QUANTUM_W) ? OCC_W : QUANTUM_W;
   localparam [QUANTUM_W-1:0] MIN_QUANTUM = 4;
   localparam [RATE_W-1:0] FULL_RATE = 2 << FRAC_W;
-  localparam [COUNT_W-1:0] WINDOW_COUNT = WINDOW;
-  localparam [OCC_W-1:0] WINDOW_ROOM = WINDOW;
+  localparam [COUNT_W-1:0] WINDOW_COUNT = WINDOW[COUNT_W-1:0];
+  localparam [OCC_W-1:0] WINDOW_ROOM = WINDOW[OCC_W-1:0];
   localparam [COUNT_W-1:0] HALF_RANGE = 1 << (COUNT_W - 1);
   localparam [AGE_W-1:0] RESYNC_HOLD = 2;
   localparam [NUM_NODES-1:0] FIRST_HOT = 1;

@@ -25,6 +25,7 @@ module ick_fab_reorder_bank #(
   localparam PART_ROW_W = (ROW_W > MAX_PART_ROW_W) ? MAX_PART_ROW_W : ROW_W;
   localparam PART_DEPTH = 1 << PART_ROW_W;
   localparam PARTS = 1 << (ROW_W - PART_ROW_W);
+  localparam PART_W = (PARTS > 1) ? ROW_W - PART_ROW_W : 1;
 
   // ---------------------------------------------------------------------------
   // Stash, oldest entry first
@@ -119,16 +120,26 @@ module ick_fab_reorder_bank #(
   // ---------------------------------------------------------------------------
   // Bank RAM in parts
   // ---------------------------------------------------------------------------
-  wire [        ROW_W-1:0] wr_part = row_reg[0+:ROW_W] >> PART_ROW_W;
-  wire [        ROW_W-1:0] rd_part_next = rd_row_next >> PART_ROW_W;
+  wire [       PART_W-1:0] wr_part;
+  wire [       PART_W-1:0] rd_part_next;
   wire [        PARTS-1:0] part_read;
   wire [PARTS*ENTRY_W-1:0] part_entry;
   reg  [        PARTS-1:0] part_sel_reg;
 
+  generate
+    if (PARTS > 1) begin : g_part_index
+      assign wr_part      = row_reg[PART_ROW_W+:PART_W];
+      assign rd_part_next = rd_row_next[PART_ROW_W+:PART_W];
+    end else begin : g_one_part
+      assign wr_part      = 1'b0;
+      assign rd_part_next = 1'b0;
+    end
+  endgenerate
+
   genvar part;
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_part
-      localparam [ROW_W-1:0] PART_INDEX = part;
+      localparam [PART_W-1:0] PART_INDEX = part;
 
       (* keep *) reg                  rd_en_reg;
       (* keep *) reg [PART_ROW_W-1:0] rd_row_reg;
