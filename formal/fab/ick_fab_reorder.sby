@@ -2,18 +2,23 @@
 # ick_fab_reorder.sby : reorder unit order and window proof
 # =============================================================================
 # Two sources and a window of 4. The window task proves without a bound that
-# every map agrees with its stored count. The bmc task checks every property
-# to a depth of 12 cycles, and the covers task shows that deliveries on both
-# lanes and a dropped repeat are reached. Order, once and the window bounds
-# are not yet proved without a bound.
+# every map agrees with its stored count. The order task proves order, once,
+# the held cells and no OUT_OF_WINDOW without a bound, up to the first skip,
+# by induction with the harness invariants. The bmc task checks every
+# property to a depth of 12 cycles, and the covers task shows that deliveries
+# on both lanes and a dropped repeat are reached.
 
 [tasks]
 window
+order
 bmc
 covers
 
 [options]
 window: mode prove
+# A depth of 2 is an induction step of one cycle
+order: mode prove
+order: depth 2
 bmc: mode bmc
 bmc: depth 12
 covers: mode cover
@@ -21,11 +26,13 @@ covers: depth 12
 
 [engines]
 window: abc pdr
+order: smtbmc bitwuzla
 bmc: abc bmc3
 covers: smtbmc yices
 
 [script]
-read_slang -I . ick_ram_1r1w.v ick_fab_reorder_bank.v ick_fab_reorder_out.v ick_fab_reorder.v ick_fab_reorder_formal.sv --top ick_fab_reorder_formal
+~order: read_slang -I . ick_ram_1r1w.v ick_fab_reorder_bank.v ick_fab_reorder_out.v ick_fab_reorder.v ick_fab_reorder_formal.sv --top ick_fab_reorder_formal
+order: read_slang -D REORDER_NO_SKIP -I . ick_ram_1r1w.v ick_fab_reorder_bank.v ick_fab_reorder_out.v ick_fab_reorder.v ick_fab_reorder_formal.sv --top ick_fab_reorder_formal
 hierarchy -top ick_fab_reorder_formal
 proc
 # The RAM returns X on a read of the address written in the same cycle.
@@ -33,7 +40,9 @@ proc
 setundef -anyseq
 prep -flatten -top ick_fab_reorder_formal
 ~covers: chformal -remove -cover
-window: chformal -remove c:a_order_* c:a_window_drop_* c:a_window_held c:a_no_skip
+window: chformal -remove c:a_order_* c:a_window_drop_* c:a_window_held c:a_no_skip c:*a_inv_*
+order: chformal -remove c:a_no_skip
+bmc: chformal -remove c:*a_inv_*
 memory_map
 # Memory words start with any value
 setundef -anyseq
