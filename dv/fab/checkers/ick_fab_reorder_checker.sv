@@ -33,7 +33,15 @@ module ick_fab_reorder_checker #(
     input logic [              NODE_W-1:0]    src1,
     input logic [              NODE_W-1:0]    src2,
     input logic                               skip_go,
-    input logic [              NODE_W-1:0]    skip_cand
+    input logic [              NODE_W-1:0]    skip_cand,
+    input logic                               skip_valid,
+    input logic [              NODE_W-1:0]    skip_src,
+    input logic                               flushed_valid,
+    input logic [              NODE_W-1:0]    flushed_src,
+    input logic [         NUM_NODES*4-1:0]    head_reg,
+    input logic [       `ICK_FAB_LANES-1:0]   read_reg_valid,
+    input logic [`ICK_FAB_LANES*`ICK_FAB_BANK_W-1:0] read_reg_bank,
+    input logic [                     2:0]    out_count
 );
 
   // State is random in a run from a random start until the first reset
@@ -132,6 +140,66 @@ module ick_fab_reorder_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pick_reg_valid[1] |-> pick_reg_valid[0])
   else $error("second release without a first");
 
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_reg_valid[1] |-> read_reg_valid[0])
+  else $error("second read without a first");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (read_reg_valid == 2'b11) |->
+      (read_reg_bank[0+:`ICK_FAB_BANK_W] != read_reg_bank[`ICK_FAB_BANK_W+:`ICK_FAB_BANK_W]))
+  else $error("two reads in flight to one bank");
+
+  // The pairs queued, read and picked fit the output queue
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      int'(out_count) + int'(pick_reg_valid[0]) + int'(read_reg_valid[0]) <= 4)
+  else $error("output queue room overcommitted");
+
+  // ===========================================================================
+  // Pick register and head bits
+  // ===========================================================================
+  // A picked cell is one of the last numbers below expected, and the head
+  // bits, shifted past the picks and skip of the cycle before as stage P
+  // shifts them, show only stored cells unless the source was just flushed.
+  generate
+    for (lane = 0; lane < L; lane = lane + 1) begin : g_pick
+      logic [NODE_W-1:0] picked_src;
+      logic [ SEQ_W-1:0] picked_seq;
+      logic              paired;
+
+      assign picked_src = pick_reg_src[lane*NODE_W+:NODE_W];
+      assign picked_seq = pick_reg_seq[lane*SEQ_W+:SEQ_W];
+      assign paired = (lane == 0) && pick_reg_valid[1] && (pick_reg_src[NODE_W+:NODE_W] == picked_src);
+
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          pick_reg_valid[lane] |->
+          (expected_reg[picked_src*SEQ_W+:SEQ_W] == picked_seq + (paired ? SEQ_W'(2) : SEQ_W'(1))))
+      else $error("picked cell on lane %0d is not just below expected", lane);
+    end
+
+    for (genvar node = 0; node < NUM_NODES; node = node + 1) begin : g_head
+      logic [         2:0] shift;
+      logic [         4:0] head_bits;
+      logic [WINDOW_W-1:0] head;
+
+      assign shift = 3'(pick_reg_valid[0] && (pick_reg_src[0+:NODE_W] == node))
+                     + 3'(pick_reg_valid[1] && (pick_reg_src[NODE_W+:NODE_W] == node))
+                     + 3'(skip_valid && (skip_src == node));
+      assign head_bits = {1'b0, head_reg[node*4+:4]};
+      assign head = expected_reg[node*SEQ_W+:WINDOW_W];
+
+      for (genvar ahead = 0; ahead < 4; ahead = ahead + 1) begin : g_ahead
+        logic [WINDOW_W-1:0] slot;
+
+        assign slot = head + WINDOW_W'(ahead);
+
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+            (!(flushed_valid && (flushed_src == node)) && (int'(shift) + ahead <= 3)
+             && head_bits[int'(shift)+ahead]) |->
+            occ_reg[node*WINDOW+int'(slot)])
+        else $error("source %0d: head bit %0d shows a cell that is not stored", node, ahead);
+      end
+    end
+  endgenerate
+
 endmodule
 
 // =============================================================================
@@ -143,8 +211,9 @@ module ick_fab_reorder_bank_checker #(
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic [COUNT_W-1:0] count_reg,
-    input logic [        1:0] push
+    input logic [    COUNT_W-1:0] count_reg,
+    input logic [STASH_DEPTH-1:0] valid_reg,
+    input logic [            1:0] push
 );
 
   // State is random in a run from a random start until the first reset
@@ -159,6 +228,46 @@ module ick_fab_reorder_bank_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       int'(count_reg) - int'(count_reg != 0) + $countones(push) <= STASH_DEPTH)
   else $error("push into a full stash");
+
+  // The valid entries are the oldest ones, as many as the count
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (valid_reg & (valid_reg + 1'b1)) == '0 && int'(count_reg) == $countones(valid_reg))
+  else $error("stash entries out of step with the count");
+
+endmodule
+
+// =============================================================================
+// Output queue
+// =============================================================================
+module ick_fab_reorder_out_checker #(
+    parameter int OUT_DEPTH = 4,
+    parameter int COUNT_W   = 3,
+    parameter int PTR_W     = 2
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [  COUNT_W-1:0] count_reg,
+    input logic [    PTR_W-1:0] wr_ptr_reg,
+    input logic [    PTR_W-1:0] rd_ptr_reg,
+    input logic [OUT_DEPTH-1:0] second_reg,
+    input logic [          1:0] taken_reg
+);
+
+  // State is random in a run from a random start until the first reset
+  // reaches the unit, so the checks wait for it
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      int'(count_reg) <= OUT_DEPTH && int'(wr_ptr_reg) == (int'(rd_ptr_reg) + int'(count_reg)) % OUT_DEPTH)
+  else $error("output queue pointers out of step with the count");
+
+  // Lane 1 is never taken alone, and lane 0 stays taken only beside a second
+  // cell that waits
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !taken_reg[1] && (!taken_reg[0] || (count_reg != '0 && second_reg[rd_ptr_reg])))
+  else $error("output queue taken flags out of step");
 
 endmodule
 
@@ -192,7 +301,15 @@ bind ick_fab_reorder ick_fab_reorder_checker #(
     .src1          (src1),
     .src2          (src2),
     .skip_go       (skip_go),
-    .skip_cand     (skip_cand)
+    .skip_cand     (skip_cand),
+    .skip_valid    (skip_valid_reg),
+    .skip_src      (skip_src_reg),
+    .flushed_valid (flushed_valid_reg),
+    .flushed_src   (flushed_src_reg),
+    .head_reg      (head_reg),
+    .read_reg_valid(read_reg_valid),
+    .read_reg_bank (read_reg_bank),
+    .out_count     (out_count)
 );
 
 bind ick_fab_reorder_bank ick_fab_reorder_bank_checker #(
@@ -202,5 +319,20 @@ bind ick_fab_reorder_bank ick_fab_reorder_bank_checker #(
     .clk      (clk),
     .rst_n    (rst_n),
     .count_reg(count_reg),
+    .valid_reg(valid_reg),
     .push     (push)
+);
+
+bind ick_fab_reorder_out ick_fab_reorder_out_checker #(
+    .OUT_DEPTH(OUT_DEPTH),
+    .COUNT_W  (COUNT_W),
+    .PTR_W    (PTR_W)
+) u_out_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .count_reg (count_reg),
+    .wr_ptr_reg(wr_ptr_reg),
+    .rd_ptr_reg(rd_ptr_reg),
+    .second_reg(second_reg),
+    .taken_reg (taken_reg)
 );
