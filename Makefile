@@ -161,7 +161,7 @@ formal:
 
 # Proofs too long for every landing, run for a release.
 formal-long:
-	@formal/run formal/long formal-long
+	@$(call run_both,formal/run formal/long formal-long,formal/run formal/fab/long formal-fab-long)
 
 # -----------------------------------------------------------------------------
 # Protocol model (not in CI)

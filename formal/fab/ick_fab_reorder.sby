@@ -3,10 +3,11 @@
 # =============================================================================
 # Two sources and a window of 4. The window task proves without a bound that
 # every map agrees with its stored count. The order task proves order, once,
-# the held cells and no OUT_OF_WINDOW without a bound, up to the first skip,
-# by induction with the harness invariants. The bmc task checks every
-# property to a depth of 12 cycles, and the covers task shows that deliveries
-# on both lanes and a dropped repeat are reached.
+# the held cells and no OUT_OF_WINDOW without a bound in runs without a skip,
+# by induction with the harness invariants. long/ick_fab_reorder_skips.sby
+# proves the same with skips. The bmc task checks every property to a depth
+# of 12 cycles, and the covers task shows that deliveries on both lanes, a
+# dropped repeat and skips are reached.
 
 [tasks]
 window
@@ -15,6 +16,8 @@ bmc
 covers
 
 [options]
+# An undecided or late run fails
+timeout 600
 window: mode prove
 # A depth of 2 is an induction step of one cycle
 order: mode prove
@@ -40,8 +43,7 @@ proc
 setundef -anyseq
 prep -flatten -top ick_fab_reorder_formal
 ~covers: chformal -remove -cover
-window: chformal -remove c:a_order_* c:a_window_drop_* c:a_window_held c:a_no_skip c:*a_inv_*
-order: chformal -remove c:a_no_skip
+window: chformal -remove c:a_order_* c:a_window_drop_* c:a_window_held c:a_skip_free c:*a_inv_*
 bmc: chformal -remove c:*a_inv_*
 memory_map
 # Memory words start with any value
