@@ -41,7 +41,10 @@ module ick_fab_reorder_checker #(
     input logic [         NUM_NODES*4-1:0]    head_reg,
     input logic [       `ICK_FAB_LANES-1:0]   read_reg_valid,
     input logic [`ICK_FAB_LANES*`ICK_FAB_BANK_W-1:0] read_reg_bank,
-    input logic [                     2:0]    out_count
+    input logic [                     2:0]    out_count,
+    input logic [   NUM_NODES*COUNT_W-1:0]    known_reg,
+    input logic [   NUM_NODES*COUNT_W-1:0]    mark_reg,
+    input logic [           NUM_NODES-1:0]    armed_reg
 );
 
   // State is random in a run from a random start until the first reset
@@ -179,7 +182,11 @@ module ick_fab_reorder_checker #(
       logic [         2:0] shift;
       logic [         4:0] head_bits;
       logic [WINDOW_W-1:0] head;
+      logic [   SEQ_W-1:0] known_lead;
+      logic [   SEQ_W-1:0] mark_lag;
 
+      assign known_lead = known_reg[node*SEQ_W+:SEQ_W] - expected_reg[node*SEQ_W+:SEQ_W];
+      assign mark_lag = known_reg[node*SEQ_W+:SEQ_W] - mark_reg[node*SEQ_W+:SEQ_W];
       assign shift = 3'(pick_reg_valid[0] && (pick_reg_src[0+:NODE_W] == node))
                      + 3'(pick_reg_valid[1] && (pick_reg_src[NODE_W+:NODE_W] == node))
                      + 3'(skip_valid && (skip_src == node));
@@ -197,6 +204,16 @@ module ick_fab_reorder_checker #(
             occ_reg[node*WINDOW+int'(slot)])
         else $error("source %0d: head bit %0d shows a cell that is not stored", node, ahead);
       end
+
+      // The known-sent boundary never falls behind expected, and an armed
+      // timer's mark never passes the boundary
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          !known_lead[SEQ_W-1])
+      else $error("source %0d: known-sent boundary behind expected", node);
+
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          armed_reg[node] |-> !mark_lag[SEQ_W-1])
+      else $error("source %0d: loss timer mark ahead of the known-sent boundary", node);
     end
   endgenerate
 
@@ -309,7 +326,10 @@ bind ick_fab_reorder ick_fab_reorder_checker #(
     .head_reg      (head_reg),
     .read_reg_valid(read_reg_valid),
     .read_reg_bank (read_reg_bank),
-    .out_count     (out_count)
+    .out_count     (out_count),
+    .known_reg     (known_reg),
+    .mark_reg      (mark_reg),
+    .armed_reg     (armed_reg)
 );
 
 bind ick_fab_reorder_bank ick_fab_reorder_bank_checker #(
