@@ -460,5 +460,165 @@ zeros again.
 Row f22 is waived. The fault sets a fifth head bit, which is read only after
 a cycle in which one source both released two cells and was skipped. A skip
 needs the head cell to be absent and a release needs it present, so that
-cycle does not occur, but the invariant spans the whole unit and was not
-proved.
+cycle does not occur. The reorder proof of section 9 shows this at two
+sources and a window of 4 (``a_inv_count``), and the bound checker asserts it
+in every test, but no proof covers the product size.
+
+9. Formal proofs
+================
+
+9.1 Reorder harness
+-------------------
+
+The reorder unit is proved in ``formal/fab/ick_fab_reorder_formal.sv`` with
+``NUM_NODES`` 2, ``WINDOW`` 4 and ``DATA_W`` 4. Each slot then has its own
+bank and RAM row, and every stage of the pipeline, the stash and the output
+queue is kept at its product depth. Reset is asserted in the first cycle and
+can be asserted again in any later cycle.
+
+The harness holds a sender model per source. Every arrival carries the low
+four bits of its own number as payload, and its number lies in the credits,
+from ``freed`` to ``freed + WINDOW - 1``, where ``freed`` counts the lane
+handshakes and skip events of the source, as the credit scheduler frees
+them. Numbers can repeat, so duplicates and stale arrivals are included. The
+consumer obeys the lane rule of section 4.7 of the specification and is
+otherwise free. The loss timeout is a constant of any value, and no flush
+and no sent count reach the unit.
+
+The model keeps, per source, the oldest number that is neither delivered nor
+skipped (``next``), a mask of the skipped numbers after it and a map of the
+stored numbers not yet delivered. A skip event takes the number that follows
+every free and skip event of its source, so the model reads the skipped
+numbers from the unit's ports alone.
+
+9.2 Properties
+--------------
+
+The properties are listed below. They are checked in every cycle in which
+reset is deasserted and was deasserted in the cycle before.
+
+.. table:: Reorder properties
+
+   ===========================  ==================================================================
+   Property                     Statement
+   ===========================  ==================================================================
+   a_order_0, a_order_1         A cell on a lane is the first number from ``next`` on that was not
+                                skipped, with its own payload, and is held. Lane 0 counts first.
+                                No stored cell is passed over or delivered twice, and the cells
+                                of a source leave in number order
+   a_skip_free                  A skip takes a number that is neither held, delivered nor skipped
+                                before, so a skipped number is never delivered later
+   a_window_drop_0, _1          No arrival within the credits is dropped OUT_OF_WINDOW
+   a_window_held                No source holds more than ``WINDOW`` cells
+   a_window_count_0, _1         Each occupancy map agrees with its stored count
+   ===========================  ==================================================================
+
+The cover points reach deliveries on both lanes (step 8), a DUPLICATE drop
+(step 5), a skip while an older cell of its source waits to be delivered
+(step 8), and a delivery followed by a skipped number (step 9).
+
+9.3 Invariants
+--------------
+
+The invariants below close the induction and are proved with the
+properties. They name internal registers and the model, and stay in the
+harness. The checker column names those that the bound reorder checker also
+asserts in every unit and top-level test, in a form that holds at every size,
+with flushes and sent counts.
+
+.. table:: Reorder invariants
+
+   ===============  ==============================================================  =======
+   Invariant        Statement                                                       Checker
+   ===============  ==============================================================  =======
+   a_inv_stash      The valid stash entries of a bank are its oldest ones, as       partly
+                    many as its count, and at most 6 while ``arrival_ready`` is
+                    high
+   a_inv_out        The output queue write pointer is the read pointer plus the     yes
+                    count. Lane 1 is never taken alone, lane 0 stays taken only
+                    beside a waiting second cell, and the queued, read and picked
+                    pairs fit in 4
+   a_inv_lanes      Lane 1 of the pick and read registers is valid only beside      yes
+                    lane 0 and in another bank
+   a_inv_place      Every cell in the output queue, read and pick registers         partly
+                    carries the number of its place in the order of its source. A
+                    read names the bank of that number and the bank output holds
+                    its payload. A picked cell has a free slot whose newest stash
+                    or RAM entry holds its payload
+   a_inv_count      ``expected`` is ``next`` plus the cells in flight, the          no
+                    skipped numbers and a pending skip event, and ``freed`` is
+                    ``next`` plus the skipped numbers. ``expected`` lies within
+                    the credits, and a skip never meets a release of its source
+   a_inv_timer      ``known`` lies from ``expected`` to the credits. An armed       partly
+                    timer has its mark within 2 below and 4 above ``expected``
+                    and at most 6 below ``known``
+   a_inv_runs       After the k-th cell in flight at most 3 - k numbers are         no
+                    skipped. The run after the last cell ends before the first
+                    stored cell, which exists while the run is open. The number
+                    below ``known`` is stored
+   a_inv_slot       Every stored cell lies within the credits and below             no
+                    ``known``, and the newest stash or RAM entry of its slot
+                    holds its payload
+   a_inv_head       The head bits, shifted past the picks and skip of the cycle     yes
+                    before, show only stored cells
+   a_inv_map        The map of the model holds exactly the cells in flight and      no
+                    the stored cells, less the arrivals of the cycle before
+   a_inv_arrived    An arrival stored in the cycle before is in its window          no
+   a_inv_held       Every drop event follows a taken arrival, each stored count     no
+                    agrees with its map, and each held count is the stored cells
+                    plus the cells in flight
+   a_inv_quiet      No flush or sent count is registered                            no
+   a_inv_no_gap     No number is skipped (``order`` task only)                      no
+   ===============  ==============================================================  =======
+
+The skipped runs bound the numbers between ``next`` and ``expected`` to 7 (4
+cells in flight and 3 skipped), as finding M2 of the specification's section
+10.8 describes, so the model keeps 12 numbers per source.
+
+9.4 Tasks and run times
+-----------------------
+
+``formal/fab/ick_fab_reorder.sby`` runs in ``make formal`` and
+``formal/fab/long/ick_fab_reorder_skips.sby`` in ``make formal-long``. A
+depth of 2 is an induction step of one cycle. The tasks are listed below with
+their run times, measured with the tasks of a file side by side on a shared
+machine.
+
+.. table:: Reorder tasks
+
+   ======================  ===============================  ===============  =====  ========  ====================
+   Task                    Properties                       Mode, engine     Depth  Run time  Target
+   ======================  ===============================  ===============  =====  ========  ====================
+   ``window``              a_window_count_0, _1             prove, PDR       none   32 s      ``make formal``
+   ``order``               Section 9.2 with the invariants  prove,           2      106 s     ``make formal``
+                           of section 9.3, runs without a   induction,
+                           skip                             bitwuzla
+   ``bmc``                 Section 9.2, skips included      bmc, abc bmc3    12     53 s      ``make formal``
+   ``covers``              Cover points of section 9.2      cover, yices     12     25 s      ``make formal``
+   long ``prove``          Section 9.2 with the invariants  prove,           2      346 s     ``make formal-long``
+                           of section 9.3, skips included   induction,
+                                                            bitwuzla
+   ======================  ===============================  ===============  =====  ========  ====================
+
+The four tasks of ``make formal`` took 106 s on three jobs and 216 s of CPU
+in all, and the ``order`` task took 125 s when run alone. The long ``prove``
+task took 346 s (291 s of CPU) beside them, and 332 s in an earlier run.
+
+The ``order`` task assumes that no skip event occurs, so it covers every run
+up to its first skip. The loss timer is left free in it, and with the product
+timeout of up to 65,535 cycles a skip can still come in an unbounded run, so
+the long ``prove`` task is the proof with skips. It is kept to ``make
+formal-long`` because it runs longer than the four minutes allowed for a task
+of ``make formal``. PDR on the properties without the invariants was
+undecided after about 40 minutes, in a run outside the make targets.
+
+9.5 What is not proved
+----------------------
+
+* Flushes and sent counts are not given, so a restart drop, the flush event
+  and a known-sent boundary moved by the sender are left to the unit and
+  top-level tests.
+* The end-of-packet mark is not checked, because the payload carries the
+  number only.
+* The proof holds at two sources and a window of 4. The invariants in the
+  bound checker hold at every size and run in every test.
