@@ -6,8 +6,8 @@
 # the held cells and no OUT_OF_WINDOW without a bound in runs without a skip,
 # by induction with the harness invariants. long/ick_fab_reorder_skips.sby
 # proves the same with skips. The bmc task checks every property to a depth
-# of 12 cycles, and the covers task shows that deliveries on both lanes, a
-# dropped repeat and skips are reached.
+# of 12 cycles with skips and flushes, and the covers task shows that
+# deliveries on both lanes, a dropped repeat, skips and a restart are reached.
 
 [tasks]
 window
@@ -34,8 +34,10 @@ bmc: abc bmc3
 covers: smtbmc yices
 
 [script]
-~order: read_slang -I . ick_ram_1r1w.v ick_fab_reorder_bank.v ick_fab_reorder_out.v ick_fab_reorder.v ick_fab_reorder_formal.sv --top ick_fab_reorder_formal
+window: read_slang -I . ick_ram_1r1w.v ick_fab_reorder_bank.v ick_fab_reorder_out.v ick_fab_reorder.v ick_fab_reorder_formal.sv --top ick_fab_reorder_formal
 order: read_slang -D REORDER_NO_SKIP -I . ick_ram_1r1w.v ick_fab_reorder_bank.v ick_fab_reorder_out.v ick_fab_reorder.v ick_fab_reorder_formal.sv --top ick_fab_reorder_formal
+bmc: read_slang -D REORDER_FLUSH -I . ick_ram_1r1w.v ick_fab_reorder_bank.v ick_fab_reorder_out.v ick_fab_reorder.v ick_fab_reorder_formal.sv --top ick_fab_reorder_formal
+covers: read_slang -D REORDER_FLUSH -I . ick_ram_1r1w.v ick_fab_reorder_bank.v ick_fab_reorder_out.v ick_fab_reorder.v ick_fab_reorder_formal.sv --top ick_fab_reorder_formal
 hierarchy -top ick_fab_reorder_formal
 proc
 # The RAM returns X on a read of the address written in the same cycle.
@@ -45,6 +47,7 @@ prep -flatten -top ick_fab_reorder_formal
 ~covers: chformal -remove -cover
 window: chformal -remove c:a_order_* c:a_window_drop_* c:a_window_held c:a_skip_free c:*a_inv_*
 bmc: chformal -remove c:*a_inv_*
+covers: chformal -remove c:*a_inv_*
 memory_map
 # Memory words start with any value
 setundef -anyseq

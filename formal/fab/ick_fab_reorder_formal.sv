@@ -11,7 +11,9 @@ module ick_fab_reorder_formal (
     input wire [ 1:0] arrival_offset_0,
     input wire [ 1:0] arrival_offset_1,
     input wire [ 1:0] arrival_eop,
-    input wire [ 1:0] m_rx_ready
+    input wire [ 1:0] m_rx_ready,
+    input wire        flush_request,
+    input wire        flush_request_src
 );
 
   // ---------------------------------------------------------------------------
@@ -21,7 +23,12 @@ module ick_fab_reorder_formal (
   localparam WINDOW = 4;
   localparam NODE_W = 1;
   localparam SEQ_W = 16;
-  localparam DATA_W = 4;
+  localparam NUMBER_W = 4;
+`ifdef REORDER_FLUSH
+  localparam DATA_W = NUMBER_W + 1;
+`else
+  localparam DATA_W = NUMBER_W;
+`endif
   localparam OCC_W = 3;
   localparam L = `ICK_FAB_LANES;
   localparam DROP_W = `ICK_FAB_DROP_W;
@@ -34,7 +41,12 @@ module ick_fab_reorder_formal (
   // Every arrival carries the low bits of its own number as payload. The
   // sender keeps within its credits, freed + WINDOW, where freed counts the
   // lane handshakes and the skips, as the credit scheduler frees them. The
-  // loss timeout is any constant, and no sent count and no flush is given.
+  // loss timeout is any constant, and no sent count is given. Flushes are
+  // given only with REORDER_FLUSH. A flush then restarts the flow of its
+  // source: the sender is quiet from the flush until its flushed event, then
+  // numbers its cells from the flushed head on, within credits less the old
+  // flow's cells still on their way to the lanes. The payload carries the
+  // flow's epoch above the number.
   reg  [    2*SEQ_W-1:0] freed;
   reg  [    2*SEQ_W-1:0] next;
   reg  [    2*SEQ_W-1:0] consumed;
@@ -44,6 +56,21 @@ module ick_fab_reorder_formal (
   reg  [            3:0] held_1;
   reg  [      SEQ_W-1:0] loss_timeout;
   reg                    started = 1'b0;
+  reg  [            1:0] flow_epoch;
+  reg  [    2*SEQ_W-1:0] flow_base;
+  reg  [            1:0] quiet;
+
+  // Payload of a cell: its flow's epoch, where flushes are given, and the low
+  // bits of its number
+  function automatic [DATA_W-1:0] payload;
+    input epoch;
+    input [SEQ_W-1:0] number;
+    reg [NUMBER_W:0] full;
+    begin
+      full    = {epoch, number[NUMBER_W-1:0]};
+      payload = full[DATA_W-1:0];
+    end
+  endfunction
 
   wire [    L*SEQ_W-1:0] arrival_seq;
   wire [   L*DATA_W-1:0] arrival_data;
@@ -52,7 +79,7 @@ module ick_fab_reorder_formal (
   wire [      SEQ_W-1:0] seq_1 = freed[lane_source[1]*SEQ_W+:SEQ_W] + {14'd0, arrival_offset_1};
 
   assign arrival_seq  = {seq_1, seq_0};
-  assign arrival_data = {seq_1[DATA_W-1:0], seq_0[DATA_W-1:0]};
+  assign arrival_data = {payload(flow_epoch[lane_source[1]], seq_1), payload(flow_epoch[lane_source[0]], seq_0)};
 
   // The timeout holds its first value
   always @(posedge clk) begin
@@ -79,6 +106,12 @@ module ick_fab_reorder_formal (
   wire                   flushed_valid;
   wire [     NODE_W-1:0] flushed_src;
   wire [      OCC_W-1:0] flushed_cells;
+  wire [      SEQ_W-1:0] flushed_expected;
+`ifdef REORDER_FLUSH
+  wire                   flush_given = flush_request;
+`else
+  wire                   flush_given = 1'b0;
+`endif
 
   ick_fab_reorder #(
       .NUM_NODES(NUM_NODES),
@@ -96,8 +129,8 @@ module ick_fab_reorder_formal (
       .arrival_eop     (arrival_eop),
       .arrival_data    (arrival_data),
       .rx_flow_up      (2'b11),
-      .flush_valid     (1'b0),
-      .flush_src       (1'b0),
+      .flush_valid     (flush_given),
+      .flush_src       (flush_request_src),
       .sent_valid      (1'b0),
       .sent_src        (1'b0),
       .sent_count      (16'd0),
@@ -118,7 +151,7 @@ module ick_fab_reorder_formal (
       .flushed_valid   (flushed_valid),
       .flushed_src     (flushed_src),
       .flushed_cells   (flushed_cells),
-      .flushed_expected()
+      .flushed_expected(flushed_expected)
   );
 
   // ---------------------------------------------------------------------------
@@ -131,6 +164,8 @@ module ick_fab_reorder_formal (
   reg  [        L-1:0] taken_reg;
   reg  [        L-1:0] taken_src_reg;
   reg  [  L*SEQ_W-1:0] taken_seq_reg;
+  reg  [        L-1:0] taken_epoch_reg;
+  reg  [  2*GAP_W-1:0] held_epoch;
   wire [        L-1:0] handshake = m_rx_valid & m_rx_ready;
   wire [        L-1:0] stored = taken_reg & ~drop_valid;
 
@@ -167,6 +202,14 @@ module ick_fab_reorder_formal (
   wire [GAP_W-1:0] gap_after_1 = lane_gap_1 >> (pass_1 + 1'b1);
   wire [GAP_W-1:0] map_after_1 = lane_map_1 >> (pass_1 + 1'b1);
 
+  // Flow epoch of each held number, for the payload
+  wire [GAP_W-1:0] lane_epochs_0 = held_epoch[source_0*GAP_W+:GAP_W];
+  wire             epoch_0 = lane_epochs_0[pass_0[GAP_POS_W-2:0]];
+  wire [GAP_W-1:0] epochs_after_0 = lane_epochs_0 >> (pass_0 + 1'b1);
+  wire [GAP_W-1:0] lane_epochs_1 = behind_0 ? epochs_after_0 : held_epoch[source_1*GAP_W+:GAP_W];
+  wire             epoch_1 = lane_epochs_1[pass_1[GAP_POS_W-2:0]];
+  wire [GAP_W-1:0] epochs_after_1 = lane_epochs_1 >> (pass_1 + 1'b1);
+
   // A skip event names the number after every free and skip of its source
   wire [SEQ_W-1:0] skip_seq = consumed[skip_src*SEQ_W+:SEQ_W];
   wire [SEQ_W-1:0] skip_offset = skip_seq - next[skip_src*SEQ_W+:SEQ_W];
@@ -175,11 +218,14 @@ module ick_fab_reorder_formal (
     taken_reg     <= rst_n ? (arrival_valid & {L{arrival_ready}}) : {L{1'b0}};
     taken_src_reg <= arrival_src;
     taken_seq_reg <= arrival_seq;
+    taken_epoch_reg <= {flow_epoch[lane_source[1]], flow_epoch[lane_source[0]]};
   end
 
   reg     [SEQ_W-1:0] next_now;
   reg     [GAP_W-1:0] gap_now;
   reg     [GAP_W-1:0] map_now;
+  reg     [GAP_W-1:0] epochs_now;
+  reg     [SEQ_W-1:0] flushed_place;
   reg     [SEQ_W-1:0] place_now;
   reg     [GAP_POS_W-1:0] lead_now;
   integer             model_source;
@@ -193,22 +239,29 @@ module ick_fab_reorder_formal (
       consumed <= {(2 * SEQ_W) {1'b0}};
       gap      <= {(2 * GAP_W) {1'b0}};
       held_map <= {(2 * GAP_W) {1'b0}};
+      held_epoch <= {(2 * GAP_W) {1'b0}};
+      flow_epoch <= 2'b00;
+      flow_base <= {(2 * SEQ_W) {1'b0}};
+      quiet <= 2'b00;
     end else begin
       for (model_source = 0; model_source < 2; model_source = model_source + 1) begin
         next_now = next[model_source*SEQ_W+:SEQ_W];
         gap_now  = gap[model_source*GAP_W+:GAP_W];
         map_now  = held_map[model_source*GAP_W+:GAP_W];
+        epochs_now = held_epoch[model_source*GAP_W+:GAP_W];
 
         // Deliveries
         if (handshake[0] && (source_0 == model_source)) begin
           next_now = expect_0 + 1'b1;
           gap_now  = gap_after_0;
           map_now  = map_after_0;
+          epochs_now = epochs_after_0;
         end
         if (handshake[1] && (source_1 == model_source)) begin
           next_now = expect_1 + 1'b1;
           gap_now  = gap_after_1;
           map_now  = map_after_1;
+          epochs_now = epochs_after_1;
         end
 
         // Skip and stores of the cycle before
@@ -219,7 +272,10 @@ module ick_fab_reorder_formal (
         for (model_lane = 0; model_lane < L; model_lane = model_lane + 1) begin
           if (stored[model_lane] && (taken_src_reg[model_lane] == model_source)) begin
             place_now = taken_seq_reg[model_lane*SEQ_W+:SEQ_W] - next_now;
-            if (place_now < GAP_W) map_now[place_now[GAP_POS_W-2:0]] = 1'b1;
+            if (place_now < GAP_W) begin
+              map_now[place_now[GAP_POS_W-2:0]] = 1'b1;
+              epochs_now[place_now[GAP_POS_W-2:0]] = taken_epoch_reg[model_lane];
+            end
           end
         end
 
@@ -228,16 +284,37 @@ module ick_fab_reorder_formal (
         next_now = next_now + {11'd0, lead_now};
         gap_now  = gap_now >> lead_now;
         map_now  = map_now >> lead_now;
+        epochs_now = epochs_now >> lead_now;
+
+        // A flushed event drops the stored numbers from the flushed head on
+        if (flushed_valid && (flushed_src == model_source)) begin
+          flushed_place = flushed_expected - next_now;
+          for (model_lane = 0; model_lane < GAP_W; model_lane = model_lane + 1) begin
+            if (model_lane >= flushed_place) map_now[model_lane] = 1'b0;
+          end
+        end
 
         next[model_source*SEQ_W+:SEQ_W] <= next_now;
         gap[model_source*GAP_W+:GAP_W] <= gap_now;
         held_map[model_source*GAP_W+:GAP_W] <= map_now;
+        held_epoch[model_source*GAP_W+:GAP_W] <= epochs_now;
 
         // Credits come back with lane handshakes and skips
         freed[model_source*SEQ_W+:SEQ_W] <= freed[model_source*SEQ_W+:SEQ_W]
             + {15'd0, handshake[0] && (source_0 == model_source)}
             + {15'd0, handshake[1] && (source_1 == model_source)}
             + {15'd0, skip_valid && (skip_src == model_source)};
+
+        // A restart takes its credits from the flushed head, less the cells
+        // still on their way to the lanes, which free theirs when taken
+        if (flush_given && (flush_request_src == model_source)) quiet[model_source] <= 1'b1;
+        if (flushed_valid && (flushed_src == model_source)) begin
+          freed[model_source*SEQ_W+:SEQ_W] <= flushed_expected - {12'd0, model_source ? held_1 : held_0}
+                                              + {13'd0, flushed_cells};
+          flow_base[model_source*SEQ_W+:SEQ_W] <= flushed_expected;
+          flow_epoch[model_source] <= !flow_epoch[model_source];
+          quiet[model_source] <= 1'b0;
+        end
         consumed[model_source*SEQ_W+:SEQ_W] <= consumed[model_source*SEQ_W+:SEQ_W]
             + {15'd0, free_valid[0] && (free_src[0] == model_source)}
             + {15'd0, free_valid[1] && (free_src[1] == model_source)}
@@ -253,19 +330,38 @@ module ick_fab_reorder_formal (
       held_1 <= 4'd0;
     end else if (started) begin
       held_0 <= held_0 + {3'd0, stored[0] && !taken_src_reg[0]} + {3'd0, stored[1] && !taken_src_reg[1]}
-                - {3'd0, handshake[0] && !m_rx_src[0]} - {3'd0, handshake[1] && !m_rx_src[1]};
+                - {3'd0, handshake[0] && !m_rx_src[0]} - {3'd0, handshake[1] && !m_rx_src[1]}
+                - ((flushed_valid && !flushed_src) ? {1'b0, flushed_cells} : 4'd0);
       held_1 <= held_1 + {3'd0, stored[0] && taken_src_reg[0]} + {3'd0, stored[1] && taken_src_reg[1]}
-                - {3'd0, handshake[0] && m_rx_src[0]} - {3'd0, handshake[1] && m_rx_src[1]};
+                - {3'd0, handshake[0] && m_rx_src[0]} - {3'd0, handshake[1] && m_rx_src[1]}
+                - ((flushed_valid && flushed_src) ? {1'b0, flushed_cells} : 4'd0);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
+`ifdef REORDER_FLUSH
+  wire [SEQ_W-1:0] arrival_seq_age_0 = seq_0 - flow_base[lane_source[0]*SEQ_W+:SEQ_W];
+  wire [SEQ_W-1:0] arrival_seq_age_1 = seq_1 - flow_base[lane_source[1]*SEQ_W+:SEQ_W];
+`endif
+
   always @(*) begin
     if (!started) assume (!rst_n);
     // The consumer takes lane 1 only with lane 0 or after it
     if (m_rx_valid[0] && m_rx_ready[1]) assume (m_rx_ready[0]);
+    // A restarting sender is quiet until the flushed event, and one restart
+    // of a source is made at a time
+    if (arrival_valid[0] && (quiet[arrival_src[0]] || (flush_given && flush_request_src == arrival_src[0])))
+      assume (0);
+    if (arrival_valid[1] && (quiet[arrival_src[1]] || (flush_given && flush_request_src == arrival_src[1])))
+      assume (0);
+    if (flush_given) assume (started && !quiet[flush_request_src]);
+`ifdef REORDER_FLUSH
+    // A new flow sends no number below its base
+    if (arrival_valid[0] && arrival_seq_age_0[SEQ_W-1]) assume (0);
+    if (arrival_valid[1] && arrival_seq_age_1[SEQ_W-1]) assume (0);
+`endif
   end
 
 `ifdef REORDER_NO_SKIP
@@ -293,11 +389,11 @@ module ick_fab_reorder_formal (
   // skipped number is passed over
   a_order_0 :
   assert property (@(posedge clk) !checking || !handshake[0]
-      || (m_rx_data[0+:DATA_W] == expect_0[DATA_W-1:0] && pass_0 < GAP_W && lane_map_0[pass_0[GAP_POS_W-2:0]]));
+      || (m_rx_data[0+:DATA_W] == payload(epoch_0, expect_0) && pass_0 < GAP_W && lane_map_0[pass_0[GAP_POS_W-2:0]]));
 
   a_order_1 :
   assert property (@(posedge clk) !checking || !handshake[1]
-      || (m_rx_data[DATA_W+:DATA_W] == expect_1[DATA_W-1:0] && pass_1 < GAP_W && lane_map_1[pass_1[GAP_POS_W-2:0]]));
+      || (m_rx_data[DATA_W+:DATA_W] == payload(epoch_1, expect_1) && pass_1 < GAP_W && lane_map_1[pass_1[GAP_POS_W-2:0]]));
 
   // A skip takes a number that is not stored, not delivered and not skipped
   // before, so it is never delivered later
@@ -647,5 +743,18 @@ module ick_fab_reorder_formal (
 
   c_skip_after_delivery :
   cover property (@(posedge clk) checking && handshake[0] && gap[source_0*GAP_W+1]);
+
+`ifdef REORDER_FLUSH
+  // A flush drops stored cells, a cell picked before it is still delivered,
+  // and the new flow delivers
+  c_flush_drops :
+  cover property (@(posedge clk) checking && flushed_valid && flushed_cells != {OCC_W{1'b0}});
+
+  c_old_after_flush :
+  cover property (@(posedge clk) checking && handshake[0] && epoch_0 != flow_epoch[source_0]);
+
+  c_new_flow :
+  cover property (@(posedge clk) checking && handshake[0] && epoch_0 && flow_epoch[source_0]);
+`endif
 
 endmodule
