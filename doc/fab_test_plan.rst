@@ -471,7 +471,7 @@ in every test, but no proof covers the product size.
 -------------------
 
 The reorder unit is proved in ``formal/fab/ick_fab_reorder_formal.sv`` with
-``NUM_NODES`` 2, ``WINDOW`` 4 and ``DATA_W`` 4. Each slot then has its own
+``NUM_NODES`` 2, ``WINDOW`` 4 and ``DATA_W`` 4 (5 where flushes are given). Each slot then has its own
 bank and RAM row, and every stage of the pipeline, the stash and the output
 queue is kept at its product depth. Reset is asserted in the first cycle and
 can be asserted again in any later cycle.
@@ -482,14 +482,24 @@ from ``freed`` to ``freed + WINDOW - 1``, where ``freed`` counts the lane
 handshakes and skip events of the source, as the credit scheduler frees
 them. Numbers can repeat, so duplicates and stale arrivals are included. The
 consumer obeys the lane rule of section 4.7 of the specification and is
-otherwise free. The loss timeout is a constant of any value, and no flush
-and no sent count reach the unit.
+otherwise free. The loss timeout is a constant of any value, and no sent
+count reaches the unit.
+
+Flushes are given in the ``bmc`` and ``covers`` tasks only, at any time and
+for either source, one restart of a source at a time. A flush restarts the
+flow of its source. The sender of that source is quiet from the flush until
+the flushed event, then numbers its cells from the flushed head on, with its
+credits less the cells of the old flow still on their way to the lanes. A
+payload bit above the number carries the flow's epoch, so a flushed cell and
+a new cell of the same number differ.
 
 The model keeps, per source, the oldest number that is neither delivered nor
 skipped (``next``), a mask of the skipped numbers after it and a map of the
-stored numbers not yet delivered. A skip event takes the number that follows
-every free and skip event of its source, so the model reads the skipped
-numbers from the unit's ports alone.
+stored numbers not yet delivered, with the epoch of each. A skip event takes
+the number that follows every free and skip event of its source, so the
+model reads the skipped numbers from the unit's ports alone. A flushed event
+drops the stored numbers from the flushed head on from the map, so a
+flushed cell that reached a lane would fail ``a_order_0`` or ``a_order_1``.
 
 9.2 Properties
 --------------
@@ -503,9 +513,10 @@ reset is deasserted and was deasserted in the cycle before.
    Property                     Statement
    ===========================  ==================================================================
    a_order_0, a_order_1         A cell on a lane is the first number from ``next`` on that was not
-                                skipped, with its own payload, and is held. Lane 0 counts first.
-                                No stored cell is passed over or delivered twice, and the cells
-                                of a source leave in number order
+                                skipped, with its own payload and epoch, and is held. Lane 0
+                                counts first. No stored cell is passed over or delivered twice,
+                                the cells of a source leave in number order, and no cell stored
+                                before a flush and not chosen by then is delivered
    a_skip_free                  A skip takes a number that is neither held, delivered nor skipped
                                 before, so a skipped number is never delivered later
    a_window_drop_0, _1          No arrival within the credits is dropped OUT_OF_WINDOW
@@ -515,7 +526,9 @@ reset is deasserted and was deasserted in the cycle before.
 
 The cover points reach deliveries on both lanes (step 8), a DUPLICATE drop
 (step 5), a skip while an older cell of its source waits to be delivered
-(step 8), and a delivery followed by a skipped number (step 9).
+(step 8), a delivery followed by a skipped number (step 9), a flush that
+drops stored cells (step 6), a cell of the old flow delivered after its
+flushed event (step 8), and a cell of the new flow delivered (step 10).
 
 9.3 Invariants
 --------------
@@ -590,34 +603,37 @@ machine.
    Task                    Properties                       Mode, engine     Depth  Run time  Target
    ======================  ===============================  ===============  =====  ========  ====================
    ``window``              a_window_count_0, _1             prove, PDR       none   32 s      ``make formal``
-   ``order``               Section 9.2 with the invariants  prove,           2      106 s     ``make formal``
+   ``order``               Section 9.2 with the invariants  prove,           2      111 s     ``make formal``
                            of section 9.3, runs without a   induction,
                            skip                             bitwuzla
-   ``bmc``                 Section 9.2, skips included      bmc, abc bmc3    12     53 s      ``make formal``
+   ``bmc``                 Section 9.2, skips and flushes   bmc, abc bmc3    12     71 s      ``make formal``
    ``covers``              Cover points of section 9.2      cover, yices     12     25 s      ``make formal``
-   long ``prove``          Section 9.2 with the invariants  prove,           2      346 s     ``make formal-long``
+   long ``prove``          Section 9.2 with the invariants  prove,           2      300 s     ``make formal-long``
                            of section 9.3, skips included   induction,
                                                             bitwuzla
    ======================  ===============================  ===============  =====  ========  ====================
 
-The four tasks of ``make formal`` took 106 s on three jobs and 216 s of CPU
-in all, and the ``order`` task took 125 s when run alone. The long ``prove``
-task took 346 s (291 s of CPU) beside them, and 332 s in an earlier run.
+The four tasks of ``make formal`` took 111 s on three jobs and about 240 s
+of CPU in all, and the ``order`` task took 106 to 125 s in three runs. The
+long ``prove`` task took 300 s (308 s of CPU) beside them, and 332 s and
+346 s in two earlier runs.
 
 The ``order`` task assumes that no skip event occurs, so it covers every run
 up to its first skip. The loss timer is left free in it, and with the product
 timeout of up to 65,535 cycles a skip can still come in an unbounded run, so
 the long ``prove`` task is the proof with skips. It is kept to ``make
 formal-long`` because it runs longer than the four minutes allowed for a task
-of ``make formal``. PDR on the properties without the invariants was
-undecided after about 40 minutes, in a run outside the make targets.
+of ``make formal``. An unbounded proof of the properties without the
+invariants was undecided after about 40 minutes.
 
 9.5 What is not proved
 ----------------------
 
-* Flushes and sent counts are not given, so a restart drop, the flush event
-  and a known-sent boundary moved by the sender are left to the unit and
-  top-level tests.
+* Flushes are checked to a depth of 12 cycles only. An arrival in the cycle
+  of a flush is left out, because the sender is quiet around a restart, and
+  the unit test ``flush_meetings`` covers that meeting. Sent counts are not
+  given, so a known-sent boundary moved by the sender is left to the unit
+  and top-level tests.
 * The end-of-packet mark is not checked, because the payload carries the
   number only.
 * The proof holds at two sources and a window of 4. The invariants in the
