@@ -634,6 +634,10 @@ invariants was undecided after about 40 minutes.
   the unit test ``flush_meetings`` covers that meeting. Sent counts are not
   given, so a known-sent boundary moved by the sender is left to the unit
   and top-level tests.
+* The sender takes a credit back at the lane handshake, as section 10.6 of
+  the specification states, while the unit reports a free when the cell is
+  chosen, a few cycles earlier (section 6.2). Arrivals that use a credit
+  between a cell's choice and its handshake are therefore not covered.
 * The end-of-packet mark is not checked, because the payload carries the
   number only.
 * The proof holds at two sources and a window of 4. The invariants in the
