@@ -471,16 +471,15 @@ in every test, but no proof covers the product size.
 -------------------
 
 The reorder unit is proved in ``formal/fab/ick_fab_reorder_formal.sv`` with
-``NUM_NODES`` 2, ``WINDOW`` 4 and ``DATA_W`` 4 (5 where flushes are given). Each slot then has its own
-bank and RAM row, and every stage of the pipeline, the stash and the output
-queue is kept at its product depth. Reset is asserted in the first cycle and
+``NUM_NODES`` 2, ``WINDOW`` 4 and ``DATA_W`` 4 (5 where flushes are given).
+Each slot then has its own bank and RAM row, and every stage of the
+pipeline, the stash and the output queue is kept at its product depth. Reset is asserted in the first cycle and
 can be asserted again in any later cycle.
 
 The harness holds a sender model per source. Every arrival carries the low
 four bits of its own number as payload, and its number lies in the credits,
 from ``freed`` to ``freed + WINDOW - 1``, where ``freed`` counts the lane
-handshakes and skip events of the source, as the credit scheduler frees
-them. Numbers can repeat, so duplicates and stale arrivals are included. The
+handshakes and skip events of the source (section 9.5). Numbers can repeat, so duplicates and stale arrivals are included. The
 consumer obeys the lane rule of section 4.7 of the specification and is
 otherwise free. The loss timeout is a constant of any value, and no sent
 count reaches the unit.

@@ -40,7 +40,7 @@ module ick_fab_reorder_formal (
   // ---------------------------------------------------------------------------
   // Every arrival carries the low bits of its own number as payload. The
   // sender keeps within its credits, freed + WINDOW, where freed counts the
-  // lane handshakes and the skips, as the credit scheduler frees them. The
+  // lane handshakes and the skips. The
   // loss timeout is any constant, and no sent count is given. Flushes are
   // given only with REORDER_FLUSH. A flush then restarts the flow of its
   // source: the sender is quiet from the flush until its flushed event, then
