@@ -40,9 +40,8 @@ module ick_fab_reorder_formal (
   // ---------------------------------------------------------------------------
   // Every arrival carries the low bits of its own number as payload. The
   // sender keeps within its credits, freed + WINDOW, where freed counts the
-  // lane handshakes and the skips. The
-  // loss timeout is any constant, and no sent count is given. Flushes are
-  // given only with REORDER_FLUSH. A flush then restarts the flow of its
+  // lane handshakes and the skips. The loss timeout is any constant, and no
+  // sent count is given. Flushes are given only with REORDER_FLUSH. A flush then restarts the flow of its
   // source: the sender is quiet from the flush until its flushed event, then
   // numbers its cells from the flushed head on, within credits less the old
   // flow's cells still on their way to the lanes. The payload carries the
