@@ -1045,7 +1045,8 @@ they share the banks, the output queue and the single skip per cycle.
 
 With credits obeyed, an arrival of source ``S`` has ``seq`` older than
 ``freed[S] + WINDOW``, and ``freed[S]`` is never newer than ``expected[S]``,
-because the credit scheduler counts a release at the lane handshake. An
+because the credit scheduler counts a cell as freed in the cycle after it is
+chosen for a lane, once ``expected[S]`` has passed it (section 6.2). An
 arrival therefore fits the window before the releases and the skip of its
 cycle whenever it fits after them.
 

@@ -539,10 +539,10 @@ module ick_fab_reorder_formal (
       wire [          7:0] rows = dut.g_bank[bank].u_bank.row_reg;
       wire [8*ENTRY_W-1:0] entries = dut.g_bank[bank].u_bank.entry_reg;
       wire [          3:0] count = dut.g_bank[bank].u_bank.count_reg;
-      wire [  ENTRY_W-1:0] ram_0 = dut.g_bank[bank].u_bank.u_ram.g_flops.mem[0];
-      wire [  ENTRY_W-1:0] ram_1 = dut.g_bank[bank].u_bank.u_ram.g_flops.mem[1];
+      wire [  ENTRY_W-1:0] ram_0 = dut.g_bank[bank].u_bank.g_part[0].u_ram.g_flops.mem[0];
+      wire [  ENTRY_W-1:0] ram_1 = dut.g_bank[bank].u_bank.g_part[0].u_ram.g_flops.mem[1];
       wire [  ENTRY_W-1:0] out_entry = dut.g_bank[bank].u_bank.fwd_hit ? dut.g_bank[bank].u_bank.fwd_entry
-                                       : dut.g_bank[bank].u_bank.u_ram.g_flops.rd_data_reg;
+                                       : dut.g_bank[bank].u_bank.rd_entry;
       reg  [  ENTRY_W-1:0] newest_0;
       reg  [  ENTRY_W-1:0] newest_1;
       integer probe;
@@ -567,6 +567,22 @@ module ick_fab_reorder_formal (
           && {1'b0, count} == {4'd0, valid[0]} + valid[1] + valid[2] + valid[3] + valid[4] + valid[5]
                                + valid[6] + valid[7]
           && (!dut.arrival_ready_reg || count <= 4'd6)));
+
+      // The bank's read address copies hold the row of the pick in this bank,
+      // and a read in flight selects the part it was made in
+      wire pick_here_0 = pick_valid[0] && dut.pick_reg_seq[1:0] == bank;
+      wire pick_here_1 = pick_valid[1] && dut.pick_reg_seq[SEQ_W+:2] == bank;
+      wire pick_row = pick_here_0 ? dut.pick_reg_src[0] : dut.pick_reg_src[1];
+      wire read_here = (read_valid[0] && dut.read_reg_bank[1:0] == bank)
+                       || (read_valid[1] && dut.read_reg_bank[3:2] == bank);
+
+      a_inv_read_address :
+      assert property (@(posedge clk) !started || (
+          dut.g_bank[bank].u_bank.lookup_en_reg == (pick_here_0 || pick_here_1)
+          && dut.g_bank[bank].u_bank.g_part[0].rd_en_reg == (pick_here_0 || pick_here_1)
+          && (!(pick_here_0 || pick_here_1) || (dut.g_bank[bank].u_bank.lookup_row_reg == pick_row
+              && dut.g_bank[bank].u_bank.g_part[0].rd_row_reg == pick_row))
+          && (!read_here || dut.g_bank[bank].u_bank.part_sel_reg[0])));
     end
   endgenerate
 
