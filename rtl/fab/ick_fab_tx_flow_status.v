@@ -90,6 +90,14 @@ module ick_fab_tx_flow_status #(
   wire                 report_event = report_valid_reg && (report_crossed ||
       ((report_moved != {BACKLOG_W{1'b0}}) && (report_moved >= cfg_status_step)));
 
+  // A pick in this cycle records the flow's present backlog, so the report
+  // is also measured against that backlog. Its step compare is left to the
+  // next cycle, because a second compare here misses the clock.
+  wire [BACKLOG_W:0] report_rise_picked = {1'b0, report_cells_reg} - {1'b0, report_old};
+  wire [BACKLOG_W-1:0] report_fall_picked = report_old - report_cells_reg;
+  wire [BACKLOG_W-1:0] report_moved_picked =
+      report_rise_picked[BACKLOG_W] ? report_fall_picked : report_rise_picked[BACKLOG_W-1:0];
+
   // ===========================================================================
   // Sent counts
   // ===========================================================================
@@ -111,25 +119,38 @@ module ick_fab_tx_flow_status #(
   // ===========================================================================
   // The compares above end in a register, and the request is raised one cycle
   // later, because the mux, subtract and compare fill the cycle.
-  reg                    event_report_reg;
-  reg [      NODE_W-1:0] event_report_dest_reg;
-  reg [       LANES-1:0] event_sent_reg;
-  reg [LANES*NODE_W-1:0] event_sent_dest_reg;
+  reg                     event_report_reg;
+  reg                     event_report_valid_reg;
+  reg                     event_report_crossed_reg;
+  reg  [   BACKLOG_W-1:0] event_report_moved_reg;
+  reg  [      NODE_W-1:0] event_report_dest_reg;
+  reg  [       LANES-1:0] event_sent_reg;
+  reg  [LANES*NODE_W-1:0] event_sent_dest_reg;
+  wire                    event_report_picked;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      event_report_reg <= 1'b0;
-      event_sent_reg   <= {LANES{1'b0}};
+      event_report_reg         <= 1'b0;
+      event_report_valid_reg   <= 1'b0;
+      event_report_crossed_reg <= 1'b0;
+      event_sent_reg           <= {LANES{1'b0}};
     end else begin
-      event_report_reg <= report_event;
-      event_sent_reg   <= sent_event;
+      event_report_reg         <= report_event;
+      event_report_valid_reg   <= report_valid_reg;
+      event_report_crossed_reg <= report_valid_reg && report_crossed;
+      event_sent_reg           <= sent_event;
     end
   end
 
   always @(posedge clk) begin
-    event_report_dest_reg <= report_dest_reg;
-    event_sent_dest_reg   <= sent_dest;
+    event_report_moved_reg <= report_moved_picked;
+    event_report_dest_reg  <= report_dest_reg;
+    event_sent_dest_reg    <= sent_dest;
   end
+
+  // The report measured against the backlog of last cycle's pick
+  assign event_report_picked = event_report_crossed_reg || (event_report_valid_reg &&
+      (event_report_moved_reg != {BACKLOG_W{1'b0}}) && (event_report_moved_reg >= cfg_status_step));
 
   // ===========================================================================
   // Round-robin pick among the flows with a STATUS due
@@ -180,6 +201,7 @@ module ick_fab_tx_flow_status #(
       reg refresh_due_reg;
       reg status_due_reg;
       reg init_due_reg;
+      reg picked_reg;
       wire [TIME_W-1:0] elapsed = now - refresh_start_reg;
       wire [STATE_W-1:0] state = flow_state[flow*STATE_W+:STATE_W];
       wire down = (state == `ICK_FAB_TX_DOWN);
@@ -187,9 +209,14 @@ module ick_fab_tx_flow_status #(
       wire picked = pick_valid && (pick == flow);
 
       wire reported = report_valid_reg && (report_dest_reg == flow);
-      wire moved = (event_report_reg && (event_report_dest_reg == flow)) ||
-          (event_sent_reg[0] && (event_sent_dest_reg[0+:NODE_W] == flow)) ||
-          (event_sent_reg[1] && (event_sent_dest_reg[NODE_W+:NODE_W] == flow));
+
+      // The events were compared last cycle against the counts recorded
+      // before that cycle's pick. Such a pick already carried the sent
+      // counts, and a report is then judged against the backlog it carried.
+      wire report_moved_flow = picked_reg ? event_report_picked : event_report_reg;
+      wire moved = (report_moved_flow && (event_report_dest_reg == flow)) ||
+          (!picked_reg && event_sent_reg[0] && (event_sent_dest_reg[0+:NODE_W] == flow)) ||
+          (!picked_reg && event_sent_reg[1] && (event_sent_dest_reg[NODE_W+:NODE_W] == flow));
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -201,11 +228,11 @@ module ick_fab_tx_flow_status #(
           refresh_due_reg   <= 1'b0;
           status_due_reg    <= 1'b0;
           init_due_reg      <= 1'b0;
+          picked_reg        <= 1'b0;
         end else begin
           if (reported) backlog_reg <= report_cells_reg;
+          picked_reg <= picked;
 
-          // A pick takes the values of this cycle, so an event of this
-          // cycle keeps its request for the next STATUS
           if (picked) begin
             last_backlog_reg  <= backlog_reg;
             last_sent_reg     <= flow_sent[flow*COUNT_W+:COUNT_W];
@@ -216,9 +243,10 @@ module ick_fab_tx_flow_status #(
             refresh_due_reg <= 1'b1;
           end
 
-          if (down) status_due_reg <= 1'b0;
+          // An event raised now was found in the last cycle, and a pick of
+          // this cycle carries both the sent count and the backlog it saw
+          if (down || picked) status_due_reg <= 1'b0;
           else if (moved) status_due_reg <= 1'b1;
-          else if (picked) status_due_reg <= 1'b0;
 
           if (!in_init || picked) init_due_reg <= 1'b0;
           else if (init_start[flow]) init_due_reg <= 1'b1;

@@ -622,28 +622,35 @@ module tb_tx_flow #(
     end
 
     // Events found last cycle raise a request now, unless the flow is DOWN
+    // or picked now, since the pick carries what the event saw
     foreach (event_dest[index]) begin
-      if (state_of(event_dest[index]) != DOWN) set_reason(event_dest[index]);
+      int dest = event_dest[index];
+      if (state_of(dest) != DOWN && pick_expected != dest) set_reason(dest);
     end
     event_dest.delete();
 
-    // Sent counts checked against the status step one cycle after policing
+    // Sent counts checked against the status step one cycle after policing.
+    // A pick of this cycle already carries the count.
     while (sent_check_cycle.size() > 0 && sent_check_cycle[0] < cycle) begin
       int dest = sent_check_dest.pop_front();
       int value = sent_check_value.pop_front();
       bit [COUNT_W-1:0] moved = COUNT_W'(value) - status_sent[dest];
       void'(sent_check_cycle.pop_front());
-      if (moved != 0 && moved >= cfg_status_step) event_dest.push_back(dest);
+      if (moved != 0 && moved >= cfg_status_step && pick_expected != dest) begin
+        event_dest.push_back(dest);
+      end
     end
 
-    // Backlog reports are checked one cycle after they are given
+    // Backlog reports are checked one cycle after they are given, against
+    // the backlog that a pick of this cycle carries
     while (backlog_due_cycle.size() > 0 && backlog_due_cycle[0] <= cycle) begin
       int dest = backlog_due_dest.pop_front();
       bit [BACKLOG_W-1:0] value = BACKLOG_W'(backlog_due_value.pop_front());
+      bit [BACKLOG_W-1:0] last;
       bit [BACKLOG_W-1:0] moved;
       void'(backlog_due_cycle.pop_front());
-      moved = (value >= status_backlog[dest]) ? value - status_backlog[dest] :
-          status_backlog[dest] - value;
+      last  = (pick_expected == dest) ? backlog_model[dest] : status_backlog[dest];
+      moved = (value >= last) ? value - last : last - value;
       if (((value == 0) != (backlog_model[dest] == 0)) ||
           (moved != 0 && moved >= cfg_status_step)) begin
         event_dest.push_back(dest);
@@ -802,9 +809,8 @@ module tb_tx_flow #(
       int state = state_of(dest);
       bit picked = (pick_expected == dest);
       bit start = init_start_now[dest];
-      if (state == DOWN) status_due[dest] = 1'b0;
+      if (state == DOWN || picked) status_due[dest] = 1'b0;
       else if (moved_now[dest]) status_due[dest] = 1'b1;
-      else if (picked) status_due[dest] = 1'b0;
       if (state != INIT || picked) init_due[dest] = 1'b0;
       else if (start) init_due[dest] = 1'b1;
       if (picked) refresh_anchor[dest] = cycle;
