@@ -228,6 +228,14 @@ module tb_tx_flow #(
   bit                      status_valid_prev = 1'b0;
   bit                      status_taken_prev = 1'b0;
 
+  // Sent counts and backlog reports since the last STATUS of each flow, to
+  // judge the next STATUS against the counts the last one carried
+  int                      moves_sent_cycle         [NUM_NODES] [$];
+  int                      moves_sent_value         [NUM_NODES] [$];
+  int                      moves_backlog_cycle      [NUM_NODES] [$];
+  int                      moves_backlog_value      [NUM_NODES] [$];
+  int                      moves_backlog_old        [NUM_NODES] [$];
+
   // Requests of the STATUS pick: the due flags, the refresh anchor (the cycle
   // whose time stamp the refresh timer holds), the pointer and the pick
   bit                      status_due               [NUM_NODES];
@@ -337,6 +345,11 @@ module tb_tx_flow #(
       init_due[dest]           = 1'b0;
       moved_now[dest]          = 1'b0;
       refresh_anchor[dest]     = cycle + 1;
+      moves_sent_cycle[dest].delete();
+      moves_sent_value[dest].delete();
+      moves_backlog_cycle[dest].delete();
+      moves_backlog_value[dest].delete();
+      moves_backlog_old[dest].delete();
     end
     pick_pointer  = 0;
     pick_expected = -1;
@@ -509,6 +522,8 @@ module tb_tx_flow #(
         sent_check_cycle.push_back(cycle);
         sent_check_dest.push_back(dest);
         sent_check_value.push_back(int'(sent_model[dest]));
+        moves_sent_cycle[dest].push_back(cycle);
+        moves_sent_value[dest].push_back(int'(sent_model[dest]));
       end
     end
     if (lane_prev_valid[0] && lane_prev_valid[1] && lane_prev_dest[0] == lane_prev_dest[1]) begin
@@ -655,6 +670,9 @@ module tb_tx_flow #(
           (moved != 0 && moved >= cfg_status_step)) begin
         event_dest.push_back(dest);
       end
+      moves_backlog_cycle[dest].push_back(cycle);
+      moves_backlog_value[dest].push_back(int'(value));
+      moves_backlog_old[dest].push_back(int'(backlog_model[dest]));
       backlog_model[dest] = value;
     end
   endtask
@@ -662,6 +680,38 @@ module tb_tx_flow #(
   // ---------------------------------------------------------------------------
   // STATUS messages
   // ---------------------------------------------------------------------------
+  // A STATUS loaded in cycle L carries the cells policed before L and the
+  // reports compared before L. It is due when one of them crossed zero or
+  // moved STATUS_STEP away from the counts of the STATUS before it.
+  function automatic bit moved_since_status(int dest, int loaded);
+    for (int index = 0; index < moves_sent_cycle[dest].size(); index++) begin
+      bit [COUNT_W-1:0] moved = COUNT_W'(moves_sent_value[dest][index]) - status_sent[dest];
+      if (moves_sent_cycle[dest][index] >= loaded) break;
+      if (moved != 0 && moved >= cfg_status_step) return 1'b1;
+    end
+    for (int index = 0; index < moves_backlog_cycle[dest].size(); index++) begin
+      int value = moves_backlog_value[dest][index];
+      int moved = (value >= int'(status_backlog[dest])) ? value - int'(status_backlog[dest]) :
+          int'(status_backlog[dest]) - value;
+      if (moves_backlog_cycle[dest][index] >= loaded) break;
+      if ((value == 0) != (moves_backlog_old[dest][index] == 0)) return 1'b1;
+      if (moved != 0 && moved >= int'(cfg_status_step)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic forget_moves(int dest, int loaded);
+    while (moves_sent_cycle[dest].size() > 0 && moves_sent_cycle[dest][0] < loaded) begin
+      void'(moves_sent_cycle[dest].pop_front());
+      void'(moves_sent_value[dest].pop_front());
+    end
+    while (moves_backlog_cycle[dest].size() > 0 && moves_backlog_cycle[dest][0] < loaded) begin
+      void'(moves_backlog_cycle[dest].pop_front());
+      void'(moves_backlog_value[dest].pop_front());
+      void'(moves_backlog_old[dest].pop_front());
+    end
+  endtask
+
   task automatic check_status();
     bit fresh = status_msg_valid && (!status_valid_prev || status_taken_prev);
     if (!status_msg_valid && status_valid_prev && !status_taken_prev) begin
@@ -723,11 +773,23 @@ module tb_tx_flow #(
         if (!(reason[dest] && reason_cycle[dest] < loaded) && !refresh) begin
           fail($sformatf("STATUS for flow %0d without a reason", dest));
         end
+        if (!refresh && !moved_since_status(dest, loaded)) begin
+          fail($sformatf(
+               "STATUS for flow %0d number %0d not due: sent %0d backlog %0d, last STATUS %0d and %0d",
+               dest,
+               status_msg_number,
+               status_msg_sent,
+               status_msg_backlog,
+               status_sent[dest],
+               status_backlog[dest]
+               ));
+        end
       end
       number_model[dest] = status_msg_number;
       status_sent[dest] = status_msg_sent;
       status_backlog[dest] = status_msg_backlog;
       last_load[dest] = loaded;
+      forget_moves(dest, loaded);
       if (reason[dest] && reason_latest[dest] < loaded) reason[dest] = 1'b0;
       else if (reason[dest]) reason_cycle[dest] = reason_latest[dest];
 
