@@ -361,22 +361,8 @@ assume. The measured column gives the value of seed 1.
 6. Known failures
 =================
 
-The run below is marked ``xfail``.
-
-.. table:: Runs marked xfail
-
-   ===============  ====  ==================================================================
-   Test             Seed  Failure
-   ===============  ====  ==================================================================
-   fab_status_step  1     After a STATUS due to the sent count, the block sends one or two
-                          more STATUS messages to the same destination in the next cycles,
-                          with the sent count and backlog moved by 1 or 2 or not at all
-                          (numbers 10 and 11 to node 1 carry sent 52 and backlog 21 each).
-                          165 of the 620 STATUS messages of the run are not due.
-   ===============  ====  ==================================================================
-
-Two groups of runs failed when the units were first joined, and each was
-settled by the specification.
+No run is marked ``xfail``. Two groups of runs failed when the units were
+first joined, and each was settled by the specification.
 
 * The consumer of the testbench drew the two receive lane readies apart,
   and a lane 1 cell taken alone left before the older cell of its source on
