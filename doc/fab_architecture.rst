@@ -257,6 +257,15 @@ the flow's backlog and last backlog are read through the one-hot copy.
 * A sent cell moves ``SENT`` at least ``cfg_status_step`` past the sent count
   of the last STATUS.
 
+An event is compared with the counts recorded before the pick of its cycle.
+A pick of the flow in that cycle or the next already carries the sent count
+that the event saw, so the event raises no request. A report found in the
+cycle of its flow's pick is judged again against the backlog that the pick
+carried. Its difference to that backlog is registered, and the step compare
+is made in the next cycle, because a second compare does not fit beside the
+first. A STATUS is therefore sent only for a change after the last STATUS
+was loaded.
+
 A refresh timer per flow, on the same time base, sets a refresh flag once
 ``cfg_refresh_period`` cycles have passed since the flow's last STATUS. A
 flow in INIT is eligible on its first INIT cycle and on its refresh flag. A
@@ -268,10 +277,10 @@ past the flow picked, whenever the STATUS output register is empty or being
 taken. The pick loads the register with the flow's number plus one, ``SENT``
 and the backlog at the start of the cycle, and INIT set when the flow is in
 INIT. In the same cycle it raises the status number, records the sent count
-and backlog, restarts the refresh timer and clears the request, unless an
-event of that cycle raises it again. A request is cleared when the flow is
-DOWN. The register holds the message until ``status_msg_ready``, so a STATUS
-reaches link transmit one cycle after its pick at the earliest.
+and backlog, restarts the refresh timer and clears the request. A request is
+cleared when the flow is DOWN. The register holds the message until
+``status_msg_ready``, so a STATUS reaches link transmit one cycle after its
+pick at the earliest.
 
 3.7 Link transmit
 -----------------
@@ -338,6 +347,12 @@ below.
                                 reset_mid         Reset in mid-traffic, with the node inactive or left
                                                   active
    ===========================  ================  ===================================================
+
+Every test of ``dv/fab/unit/tx_flow`` also checks that each STATUS without
+INIT is due. The model keeps the sent counts and backlog reports of each flow
+since its last STATUS, and the next STATUS must follow a zero crossing of the
+backlog, a move by ``cfg_status_step`` from the counts that the last STATUS
+carried, or a refresh period.
 
 4. Receive path
 ===============
