@@ -245,8 +245,9 @@ module ick_fab_tx_flow_status #(
 
           // An event raised now was found in the last cycle, and a pick of
           // this cycle carries both the sent count and the backlog it saw
-          if (down || picked) status_due_reg <= 1'b0;
-          else if (moved) status_due_reg <= 1'b1;
+          if (down) status_due_reg <= 1'b0;
+          else if (moved && !picked) status_due_reg <= 1'b1;
+          else if (picked) status_due_reg <= 1'b0;
 
           if (!in_init || picked) init_due_reg <= 1'b0;
           else if (init_start[flow]) init_due_reg <= 1'b1;
