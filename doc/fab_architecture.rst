@@ -784,7 +784,8 @@ figures are those of section 5.5.
                                             (um2)      (ps)      clock
                                                                  (ps)
    =====================  ========  ======  =========  ========  ========  ===================================
-   ick_fab_tx_flow        26,946    5,318   3,869      +24       +170      ``lane_hot_reg`` to ``sent_reg``
+   ick_fab_tx_flow        27,025    5,368   3,898      +23       +53       ``state_reg`` to
+                                                                           ``output_number_reg``
    ick_fab_link_tx        3,694     896     552        +740      +544      ``cfg_link_enable`` port to
                                                                            ``word_reg``
    ick_fab_reorder        108,580   14,635  44,148     +13       -394      ``pick_reg_valid`` to
