@@ -744,13 +744,13 @@ below.
    ==============================  ================================================
    Figure                          Value
    ==============================  ================================================
-   Cells                           233,293, 128 macros among them
-   Flip-flops                      38,612
-   Area                            60,865 um2, 29,354 um2 of it macros
-   Worst slack, layout estimate    +73 ps
-   Worst slack, ideal clock        -425 ps
-   Worst path, ideal clock         ``u_reorder.pick_reg_valid`` to
-                                   ``u_reorder.stored_reg``, the release choice
+   Cells                           234,254, 128 macros among them
+   Flip-flops                      38,662
+   Area                            60,958 um2, 29,354 um2 of it macros
+   Worst slack, layout estimate    +68 ps
+   Worst slack, ideal clock        -391 ps
+   Worst path, ideal clock         ``u_reorder.skip_valid_reg`` to
+                                   ``u_reorder.expected_reg``, the release choice
    ==============================  ================================================
 
 The worst ideal-clock slack of the paths that end in each unit is listed
@@ -761,13 +761,13 @@ below, from the same build.
    ======================  ===========  ==============================================
    Unit                    Slack        Path
    ======================  ===========  ==============================================
-   ``u_tx_flow``           +18 ps       Flow state to the STATUS output register
-   ``u_link_tx``           +98 ps       ``u_tx_flow.lane_hot_reg`` through the
+   ``u_tx_flow``           +31 ps       Flow state to the STATUS output register
+   ``u_link_tx``           -63 ps       ``u_tx_flow.lane_hot_reg`` through the
                                         policing to the cell queue
-   ``u_link_rx``           +1,046 ps    FIFO head to the CREDIT entry register
-   ``u_reorder``           -425 ps      Release choice to the stored counts
-   ``u_credit_sched``      +96 ps       STATUS source to ``eligible_reg``
-   ``u_registers``         +744 ps      32-bit add of a counter
+   ``u_link_rx``           +803 ps      FIFO head to the CREDIT entry register
+   ``u_reorder``           -391 ps      Skip and release choice to ``expected_reg``
+   ``u_credit_sched``      -54 ps       Grant-stage source to ``room_reg``
+   ``u_registers``         +699 ps      Configuration decode to ``peer_enable_reg``
    ======================  ===========  ==============================================
 
 7.3 Unit builds
@@ -797,7 +797,7 @@ figures are those of section 5.5.
 ------------------
 
 The release choice of the reorder unit (section 4.2) meets 400 MHz by the
-layout estimate but misses it with an ideal clock, by 425 ps in the fabric
+layout estimate but misses it with an ideal clock, by 391 ps in the fabric
 build and 394 ps alone. Most of the miss is in the nets that carry the two
 picks to the state of all 32 sources, which layout buffers. Picks kept
 one-hot throughout gained about 40 ps with an ideal clock alone but lost
@@ -811,7 +811,7 @@ changes the reorder pipeline of the Interface Specification and its model.
 8.1 Layout size
 ---------------
 
-At product size the block synthesizes to 233,293 cells with 128 register-file
+At product size the block synthesizes to 234,254 cells with 128 register-file
 macros (``make synth``), which is past the 40,000 cells up to which a block
 is laid out whole. It is therefore laid out at a reduced size that the
 specification's section 2 allows and that keeps every unit and the slot RAM
@@ -833,7 +833,9 @@ macros. The sizes are listed below.
 Fewer nodes take off most of the cells, because the window state, the
 credit scheduler's per-source state and the counters grow with the node
 count. With 32 nodes even a window of 16 synthesizes to 161,728 cells. At 8
-nodes the synthesis settings of the fabric build give the cell counts below.
+nodes the synthesis settings of the fabric build give the cell counts below,
+measured on the RTL before the last changes to the transmit flows and the
+slot RAM banks, which moved the count at a window of 128 by 350 cells.
 
 .. table:: Window sizes at 8 nodes
 
@@ -847,9 +849,9 @@ nodes the synthesis settings of the fabric build give the cell counts below.
 
 A window of 128 stays near 60,000 cells and keeps 4 macros behind each
 bank's read address. Below a slot RAM of 512 entries the banks are built
-from flops. The layout size synthesizes to 66,511 cells, 12,846 flip-flops
-and 12,892 um2, of which the 16 macros take 3,669 um2, and meets 400 MHz by
-the layout estimate with +6 ps (``make synth``, build ``fab-layout``).
+from flops. The layout size synthesizes to 66,861 cells, 12,872 flip-flops
+and 12,917 um2, of which the 16 macros take 3,669 um2, and meets 400 MHz by
+the layout estimate with +8 ps (``make synth``, build ``fab-layout``).
 
 The same layout-size netlist is laid out, proved equal to the RTL after
 routing, and run from X in ``fab_smoke`` with the top-level testbench set to
@@ -869,15 +871,15 @@ layout size, at 400 MHz on ASAP7, with the constraints of
    ==========================================  ====================  ====================
    Unrouted signal nets                        0                     0
    Router DRC violations                       0                     0
-   Setup worst slack, WC                       0 ps or more          +351.49 ps
-   Setup worst slack, BC                       0 ps or more          +1,223.90 ps
-   Hold worst slack, WC                        0 ps or more          +62.28 ps
-   Hold worst slack, BC                        0 ps or more          +19.78 ps
+   Setup worst slack, WC                       0 ps or more          +327.63 ps
+   Setup worst slack, BC                       0 ps or more          +1,193.96 ps
+   Hold worst slack, WC                        0 ps or more          +43.50 ps
+   Hold worst slack, BC                        0 ps or more          +15.66 ps
    Total negative slack, setup and hold,       0 ps                  0 ps
    WC and BC
-   Standard cells, fillers excluded                                  108,046
+   Standard cells, fillers excluded                                  108,155
    Macros                                                            16
-   Core area                                                         43,155 um2
+   Core area                                                         43,245 um2
    Equivalence of the routed netlist with      equivalent            equivalent, the 16
    the RTL                                                           macros compared at
                                                                      their pins
@@ -887,5 +889,5 @@ layout size, at 400 MHz on ASAP7, with the constraints of
    ==========================================  ====================  ====================
 
 The synthesis, layout, figures, equivalence check and gate-level test took
-about 4 minutes on 4 cores, of which the layout took under 3 minutes and the
-equivalence check under one.
+135 s on 8 cores, of which the layout took 97 s and the equivalence check
+23 s.

@@ -472,9 +472,12 @@ pulses on its own, so several destinations can pulse in one cycle.
 -------------------
 
 A STATUS without INIT is queued for a flow in WAIT or UP when its backlog
-changes between zero and non-zero, when ``SENT`` or ``BACKLOG`` has moved by
-at least ``STATUS_STEP`` since the last STATUS, and at least once per refresh
-period (``REFRESH_PERIOD``). A STATUS with INIT is sent in INIT as section
+changes between zero and non-zero, when ``SENT`` or ``BACKLOG`` differs by at
+least ``STATUS_STEP`` from the value that the last STATUS of the flow carried,
+and at least once per refresh period (``REFRESH_PERIOD``). A STATUS takes its
+values in the cycle it is chosen for a link, so a change that it already
+carries queues no further STATUS. A jump of ``SENT`` to the BASE of an ACK is
+not a move. A STATUS with INIT is sent in INIT as section
 6.1 gives. Each STATUS carries the flow's next status number, its ``SENT``
 and ``BACKLOG``. At most one STATUS leaves per cycle, and the flows with a
 STATUS queued are served round robin.

@@ -638,6 +638,9 @@ with flushes and sent counts.
                     read names the bank of that number and the bank output holds
                     its payload. A picked cell has a free slot whose newest stash
                     or RAM entry holds its payload
+   a_inv_read_addr  Each bank's copies of the read address hold the row of the      no
+                    pick in that bank, and a read in flight has its RAM part
+                    selected
    a_inv_count      ``expected`` is ``next`` plus the cells in flight, the          no
                     skipped numbers and a pending skip event, and ``freed`` is
                     ``next`` plus the skipped numbers. ``expected`` lies within

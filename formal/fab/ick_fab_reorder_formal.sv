@@ -576,7 +576,7 @@ module ick_fab_reorder_formal (
       wire read_here = (read_valid[0] && dut.read_reg_bank[1:0] == bank)
                        || (read_valid[1] && dut.read_reg_bank[3:2] == bank);
 
-      a_inv_read_address :
+      a_inv_read_addr :
       assert property (@(posedge clk) !started || (
           dut.g_bank[bank].u_bank.lookup_en_reg == (pick_here_0 || pick_here_1)
           && dut.g_bank[bank].u_bank.g_part[0].rd_en_reg == (pick_here_0 || pick_here_1)

@@ -8,7 +8,7 @@ with SystemVerilog testbenches.
 | Block | Top level | State |
 | --- | --- | --- |
 | Traffic manager | `ick_tm` | Release 1.0 |
-| Cell-fabric interface | `ick_fab` | In design: every unit built and joined at the top level, targets measured, layout not yet run |
+| Cell-fabric interface | `ick_fab` | In design: every unit built and joined at the top level, targets measured, laid out at a reduced size |
 
 ## Traffic manager
 
@@ -148,16 +148,16 @@ options are kept in `tools/`, whose README gives the tool of each step.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, with and without macros |
+| `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, at product and layout sizes, with and without macros |
 | `make test` | Every unit and top-level test of both blocks on fixed seeds in the simulator (`DV_DIRS` picks the folders of one block) |
 | `make elab` | Elaboration check for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of both blocks, every task as its own job |
-| `make formal-long` | SymbiYosys proofs that run about 40 minutes, for a release |
+| `make formal-long` | SymbiYosys proofs too long for every landing (about 40 minutes for the traffic manager, 5 for the fabric interface), for a release |
 | `make model` | Murphi models of the fabric interface's protocol and reorder pipeline, outside CI (needs the Debian package `rumur`) |
 | `make coverage` | The same tests under Verilator with line and branch coverage, each block on its own files |
 | `make mutants` | Planted faults of both blocks' tables applied to copies and run against their tests |
-| `make synth` | Synthesis of the traffic manager at product size (32,768 cells) and layout size (4,096 cells), and of the fabric interface at product size |
-| `make pnr` | Layout of the traffic manager's 4,096-cell build with all 128 queues, its routing and slack at both corners checked, then equivalence and a gate-level test. The fabric interface has no layout target yet |
+| `make synth` | Synthesis of both blocks at product size and at layout size (the traffic manager at 4,096 cells, the fabric interface at 8 nodes, 4 links and a window of 128 cells) |
+| `make pnr` | Layout of each block at its layout size (the traffic manager's 4,096-cell build with all 128 queues, the fabric interface at 8 nodes, 4 links and a window of 128 cells, past 40,000 cells at product size), its routing and slack at both corners checked, then equivalence and a gate-level test. `BLOCK=tm` or `BLOCK=fab` runs one block |
 
 ## Measured results
 
@@ -206,7 +206,7 @@ cycles per word. Each names the make target and test that measured it.
 | --- | --- | --- | --- |
 | Transmit lanes, random destinations, upstream holding credits, four links taking a word per cycle | both lanes accept on 100% of cycles | 100.00% of lane-cycles | `make test` (`fab_tx_full_rate`) |
 | Receive lanes, 8 sources at full credit rate, consumer ready | both lanes deliver on at least 99% of cycles | 99.78% of lane-cycles, 2.00 cells granted per cycle | `make test` (`fab_rx_rate`) |
-| Latency | transmit handshake to link at most 4 cycles, in-order cell link to lane at most 8, CREDIT to first pulse at most 6 | 3, 7 and 5 cycles | `make test` (`fab_latency`) |
+| Latency | transmit handshake to link at most 4 cycles, in-order cell link to lane at most 8, CREDIT to first pulse at most 6 | 3, 8 and 5 cycles | `make test` (`fab_latency`) |
 | Credit shares, weights 1:2:4:8, egress rate 1.5 cells per cycle, 20,000 cycles | each within 2% of its weight share | 6.664%, 13.337%, 26.688% and 53.312% at 1.5007 cells per cycle | `make test` (`fab_credit_shares`) |
 | Egress rate 1.0 and 1.5 cells per cycle | within 1% | 0.9988 and 1.4993 cells per cycle | `make test` (`fab_rate_accuracy`) |
 | One flow alone | at least 0.95 cells per cycle | 0.9995 cells per cycle | `make test` (`fab_single_flow`) |
@@ -214,16 +214,23 @@ cycles per word. Each names the make target and test that measured it.
 | Window | no OUT_OF_WINDOW drop without injected protocol faults | none in any run | `make test` (every top-level test) |
 | Skip of a lost cell, timeout 200 cycles | no earlier than the timeout, within twice the timeout plus 8 | 217 to 241 cycles after the gap became known, to the next release | `make test` (`fab_loss_recovery`) |
 | Lost CREDIT or STATUS, refresh period 600 cycles | healed within one refresh period | delivery resumed after 213, 228, 308 and 792 cycles (see the known issues) | `make test` (`fab_control_loss`) |
-| Peer reset | flow back up within two quiet times plus two refresh periods (1,400 cycles in the test) | 1,008 and 1,054 cycles | `make test` (`fab_peer_reset`) |
-| Lint of the product build, with and without macros | no warning | none from Verilator `-Wall` or slang | `make lint` |
-| Elaboration check | no latch, combinational loop, undriven or multiply driven net | none, with and without macros | `make elab` |
+| Peer reset | flow back up within two quiet times plus two refresh periods (1,400 cycles in the test) | 1,004 and 1,037 cycles | `make test` (`fab_peer_reset`) |
+| STATUS messages without INIT | only on a backlog crossing zero, a move of `STATUS_STEP` or the refresh | none other in any top-level run (35,734 STATUS messages over 52 runs) | `make test` (`fab_status_step` and every top-level test) |
+| Counters | every counter equal to the model, or within the range the test plan gives where the specification leaves an order free | as expected at the end of every top-level test that reads counters | `make test` (every top-level test) |
+| Other sizes | every check as at the product size | `fab_smoke` and `fab_random` pass at 8 nodes, 2 links and a window of 1,024 cells | `make test` (`fab_smoke` seed 4, `fab_random` seed 6) |
+| Lint of the product and layout builds, with and without macros | no warning | none from Verilator `-Wall` or slang on any of the four builds | `make lint` |
+| Elaboration check | no latch, combinational loop, undriven or multiply driven net | none at product size, with and without macros | `make elab` |
 | Test suite of the fabric interface | every test passes | 204 passed (49 top-level, 155 unit), 0 failed, no known failure | `make test` |
 | Line and branch coverage of `rtl/fab/` and the shared wrappers | 90% each | 99.8% of lines (1,284 of 1,287) and 99.4% of branches (993 of 999) over 43 top-level tests | `make coverage` |
 | Planted faults of the fabric interface, deliberate test bugs in copies | every one caught, at most two waived | 30 faults over the six units: 24 caught by their unit tests, 5 proved equivalent, 1 waived with a reason | `make mutants` |
-| Proofs, reorder unit at 2 sources and a window of 4 | each stored cell delivered once and in order, window invariant held | window count proved without a bound (PDR); order, delivery once, held cells within the window and no OUT_OF_WINDOW within credits checked to 12 cycles; deliveries on both lanes and a DUPLICATE drop covered | `make formal` |
+| Proofs, reorder unit at 2 sources and a window of 4 | each stored cell delivered once and in order, window invariant held | window count proved (PDR); order, delivery once, held cells within the window and no OUT_OF_WINDOW within credits proved by k-induction for runs without a skip (102 s) and, with skips at any loss timeout, in `make formal-long` (300 s); the same with flushes checked to 12 cycles; deliveries on both lanes, a DUPLICATE drop, a skip and a flush covered | `make formal`, `make formal-long` |
 | Protocol model, 2 nodes, 2 places per fabric direction, window 2 | order, delivery once, window invariant, credit bound, no deadlock, delivery again once faults stop | no violation: 1,186,260 states with liveness (84 s), 617,727 and 2,618,441 states for safety with one and two faults; the fault copies of F1, F3 and M1 fail with their expected properties | `make model` |
 | Reorder pipeline model, 2 sources, window 4, at most 4 arrivals and 1 stalled cycle | order, delivery once, payload, window bound, no stash overflow | no error in 875,035 states (99 s) | `make model` |
-| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 237,151 cells, 37,536 flops, 61,042 um2 with 128 register-file macros (29,354 um2), +53 ps by the layout estimate, -526 ps with an ideal clock | `make synth` |
+| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 234,254 cells, 38,662 flops, 60,958 um2 with 128 register-file macros (29,354 um2), +68 ps by the layout estimate, -391 ps with an ideal clock (see the known issues) | `make synth` |
+| Synthesis, layout size (8 nodes, 4 links, window 128) | timing met | 66,861 cells, 12,872 flops, 12,917 um2 with 16 macros (3,669 um2), +8 ps by the layout estimate | `make synth` |
+| Layout, layout size | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | met: every net routed, no router violation, setup +327.63 ps (WC) and +1,193.96 ps (BC), hold +43.50 ps (WC) and +15.66 ps (BC), no negative total slack; 108,155 cells, 16 macros, core 43,245 um2 | `make pnr` |
+| Equivalence of the routed layout-size netlist with the RTL | equivalent | equivalent, no difference found with the 16 macros compared at their pins | `make pnr` (equivalence step) |
+| Gate-level test of the synthesized layout-size netlist, from X | one top-level test passes, every control output known after reset | `fab_smoke` passes at the layout size, with every control output known after reset | `make pnr` (gate-level step) |
 
 ## Known issues
 
@@ -311,12 +318,21 @@ reason.
 
 ### Cell-fabric interface
 
-- No layout has been run. `make synth` meets 400 MHz at product size by the
-  layout estimate with +53 ps, but a timing with ideal clocks and unbuffered
-  wires misses by 526 ps in the reorder unit, where one read-address bit of a
-  slot RAM bank reaches its 32 macros, and by 28 to 112 ps in the transmit
-  flows, link transmit and credit scheduler. These rely on the buffers of
-  layout, as in the traffic manager (`make synth`).
+- The block is laid out only at its layout size (8 nodes, 4 links, a window
+  of 128 cells), where every net routes and setup and hold are met at both
+  corners (`make pnr`). The product size, 234,254 cells, is synthesized and
+  timed only (`make synth`).
+- `make synth` meets 400 MHz at product size by the layout estimate with
+  +68 ps, but a timing with ideal clocks and unbuffered wires misses by
+  391 ps in the reorder unit's release choice, where the two picks reach the
+  state of all 32 sources, and by 63 ps and 54 ps in the link transmit
+  policing and the credit scheduler's room. These rely on the buffers of
+  layout, as in the traffic manager. Two changes to the release choice did
+  not close it, and closing it with an ideal clock needs the release split
+  over two cycles, which changes the reorder pipeline of the specification
+  and its model. Alone, the transmit flows, credit scheduler and reorder unit
+  meet by the layout estimate with +23, +6 and +13 ps only (`make
+  synth-unit` with the fabric file list).
 - The message model places at most one fault (a reset or a peer disable) in
   a run that checks the liveness property, so that each run completes within
   five minutes. Two faults in one run are checked for safety only (the
@@ -326,34 +342,38 @@ reason.
   drain property is switched off, because Rumur's liveness pass alone runs
   far past five minutes, and at its sizes the stash forward is never taken
   (the specification's section 10.8).
-- The reorder proof at two sources and a window of 4 proves the window count
-  without a bound (PDR), and order, delivery once and no OUT_OF_WINDOW within
-  credits only to a depth of 12 cycles. The unbounded proof was undecided
-  after about 40 minutes. The proof gives no flush or sent count, so skips
-  and flushes are left to the tests.
-- The four-block system runs (`fab_system`, `fab_system_reset`) pass in the
-  simulator and fail under the coverage simulator, where the testbench's
-  model of one node sees that node's ACK before it has taken the INIT that
-  caused it, at the edge of the node's activation. They are left out of
-  `make coverage`.
+- The reorder proof runs at 2 sources and a window of 4. Order and delivery
+  once are proved without a bound in `make formal` for runs without a skip,
+  and with skips only in `make formal-long`. Flushes are checked to a depth
+  of 12 cycles only, no sent count is given, and the end-of-packet mark is
+  not checked. The harness's senders get a credit back at the lane
+  handshake, later than the unit frees a cell, so an arrival that uses a
+  credit in between is not covered by the proof.
+- The specification does not fix the core cycle in which an APB write is
+  served. The top-level tests therefore offer no link word in the span in
+  which a write that enables the block, disables it or disables a peer can
+  take effect, and a word arriving at that edge is not tested at the top
+  level.
 - The consumer must raise the receive lane 1 ready only with lane 0 ready
   while lane 0 is valid (the specification's section 4.7), because two cells
   of one source are presented as a pair.
-- The top-level tests run at the product size and at `WINDOW` 16. Other
-  values of `NUM_NODES` and `NUM_LINKS` run in the unit testbenches only,
-  because the top-level testbench's interface has the product widths.
-- The counters `RX_FLOW_DOWN` and `TX_FLOW_DOWN` are not compared with the
-  model. `RX_LOST` is compared once traffic stops, as a range across restarts,
-  and `RX_RESTART`, `RX_STALE` and `RX_DUPLICATE` only in their own tests.
+- The top-level tests run at the product size, at `WINDOW` 16, and at 8
+  nodes, 2 links and a window of 1,024 cells (two runs). Other values of
+  `NUM_NODES` and `NUM_LINKS` run in the unit testbenches only. At 2 links
+  the placement latency of 4 cycles is not checked, because every link can
+  be busy.
+- `RX_LOST` is compared once traffic stops. A copy of a stored cell that
+  arrives more than a cycle after it leaves a range of one on `RX_STALE` and
+  `RX_DUPLICATE`, and an arrival that may be stale followed by a restart
+  widens `RX_STALE` and `RX_RESTART` by one (Ickworth Cell-Fabric Interface
+  Verification Plan, section 3.3). Every other counter is compared exactly.
 - The recovery target for a lost CREDIT or STATUS (healed within one refresh
   period) is checked as the refresh period plus the round trips of the credit
   loop. With a refresh period of 600 cycles, a lost STATUS of the block was
   healed and the waiting cells delivered after 792 cycles (`fab_control_loss`).
-- The transmit flows, credit scheduler and reorder unit each meet 400 MHz
-  alone by the layout estimate with +6, +6 and +42 ps only (`make synth-unit`
-  with the fabric file list).
 - One planted fault of the fabric interface (f22) is waived because no test
   can see it: it sets a head bit of the reorder unit that is read only after
   a cycle in which one source both released two cells and was skipped, and a
-  skip needs the head cell absent while a release needs it present. Five more
-  are proved equivalent.
+  skip needs the head cell absent while a release needs it present. The
+  reorder proof shows that the two never meet at 2 sources and a window of
+  4 only. Five more are proved equivalent.
