@@ -220,8 +220,8 @@ cycles per word. Each names the make target and test that measured it.
 | Other sizes | every check as at the product size | `fab_smoke` and `fab_random` pass at 8 nodes, 2 links and a window of 1,024 cells | `make test` (`fab_smoke` seed 4, `fab_random` seed 6) |
 | Lint of the product and layout builds, with and without macros | no warning | none from Verilator `-Wall` or slang on any of the four builds | `make lint` |
 | Elaboration check | no latch, combinational loop, undriven or multiply driven net | none at product size, with and without macros | `make elab` |
-| Test suite of the fabric interface | every test passes | 204 passed (49 top-level, 155 unit), 0 failed, no known failure | `make test` |
-| Line and branch coverage of `rtl/fab/` and the shared wrappers | 90% each | 99.8% of lines (1,284 of 1,287) and 99.4% of branches (993 of 999) over 43 top-level tests | `make coverage` |
+| Test suite of the fabric interface | every test passes | 207 passed (52 top-level, 155 unit), 0 failed, no known failure | `make test` |
+| Line and branch coverage of `rtl/fab/` and the shared wrappers | 90% each | 99.9% of lines (1,336 of 1,338) and 99.5% of branches (1,068 of 1,073) over 52 top-level tests | `make coverage` |
 | Planted faults of the fabric interface, deliberate test bugs in copies | every one caught, at most two waived | 30 faults over the six units: 24 caught by their unit tests, 5 proved equivalent, 1 waived with a reason | `make mutants` |
 | Proofs, reorder unit at 2 sources and a window of 4 | each stored cell delivered once and in order, window invariant held | window count proved (PDR); order, delivery once, held cells within the window and no OUT_OF_WINDOW within credits proved by k-induction for runs without a skip (102 s) and, with skips at any loss timeout, in `make formal-long` (300 s); the same with flushes checked to 12 cycles; deliveries on both lanes, a DUPLICATE drop, a skip and a flush covered | `make formal`, `make formal-long` |
 | Protocol model, 2 nodes, 2 places per fabric direction, window 2 | order, delivery once, window invariant, credit bound, no deadlock, delivery again once faults stop | no violation: 1,186,260 states with liveness (84 s), 617,727 and 2,618,441 states for safety with one and two faults; the fault copies of F1, F3 and M1 fail with their expected properties | `make model` |
