@@ -36,6 +36,12 @@ module tb_tx_flow #(
   localparam int PULSE_GAP = 3;
   localparam int PULSE_LATENCY = 3;
 
+  // Cycles from a STATUS trigger to the STATUS handshake, beyond the stalled
+  // cycles of the STATUS output: one per flow of the round robin and a margin
+  // for the unit's own latency, which the specification leaves open
+  localparam int STATUS_MARGIN = 4;
+  localparam int STATUS_DUE_BOUND = NUM_NODES + STATUS_MARGIN;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
@@ -253,6 +259,20 @@ module tb_tx_flow #(
   int                      sent_check_dest          [        $];
   int                      sent_check_value         [        $];
 
+  // Bound on a due STATUS: per flow the stamp of the first trigger that no
+  // STATUS carries yet, the trigger carried by the STATUS in the output
+  // register, and the stalled cycles of the output (valid, not ready)
+  int                      trigger_cycle            [NUM_NODES];
+  int                      trigger_stalls           [NUM_NODES];
+  int                      held_cycle = -1;
+  int                      held_stalls = 0;
+  int                      held_dest = 0;
+  int                      stall_count = 0;
+  int                      stalls_before_now = 0;
+  int                      stalls_before_last = 0;
+  longint                  triggers_served = 0;
+  int                      trigger_worst = 0;
+
   // Peer receiver
   bit      [  COUNT_W-1:0] peer_granted             [NUM_NODES];
   bit      [  COUNT_W-1:0] peer_expected            [NUM_NODES];
@@ -350,7 +370,9 @@ module tb_tx_flow #(
       moves_backlog_cycle[dest].delete();
       moves_backlog_value[dest].delete();
       moves_backlog_old[dest].delete();
+      trigger_cycle[dest] = -1;
     end
+    held_cycle    = -1;
     pick_pointer  = 0;
     pick_expected = -1;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -524,6 +546,7 @@ module tb_tx_flow #(
         sent_check_value.push_back(int'(sent_model[dest]));
         moves_sent_cycle[dest].push_back(cycle);
         moves_sent_value[dest].push_back(int'(sent_model[dest]));
+        if (sent_trigger(dest, int'(sent_model[dest]))) note_trigger(dest, cycle);
       end
     end
     if (lane_prev_valid[0] && lane_prev_valid[1] && lane_prev_dest[0] == lane_prev_dest[1]) begin
@@ -673,6 +696,7 @@ module tb_tx_flow #(
       moves_backlog_cycle[dest].push_back(cycle);
       moves_backlog_value[dest].push_back(int'(value));
       moves_backlog_old[dest].push_back(int'(backlog_model[dest]));
+      if (backlog_trigger(dest, int'(value), int'(backlog_model[dest]))) note_trigger(dest, cycle);
       backlog_model[dest] = value;
     end
   endtask
@@ -680,6 +704,107 @@ module tb_tx_flow #(
   // ---------------------------------------------------------------------------
   // STATUS messages
   // ---------------------------------------------------------------------------
+  // A STATUS is due for a flow in WAIT or UP once a cell moves SENT at least
+  // STATUS_STEP past the count its last STATUS carried, or a report moves the
+  // backlog across zero or at least STATUS_STEP from the backlog it carried
+  function automatic bit sent_trigger(int dest, int value);
+    bit [COUNT_W-1:0] moved = COUNT_W'(value) - status_sent[dest];
+    return (moved != 0) && (moved >= cfg_status_step);
+  endfunction
+
+  function automatic bit backlog_trigger(int dest, int value, int old);
+    int last = int'(status_backlog[dest]);
+    int moved = (value >= last) ? value - last : last - value;
+    return ((value == 0) != (old == 0)) || (moved != 0 && moved >= int'(cfg_status_step));
+  endfunction
+
+  // Stamps are this cycle or the last one
+  task automatic note_trigger(int dest, int stamp);
+    int state = state_of(dest);
+    if ((state == WAIT || state == UP) && trigger_cycle[dest] < 0) begin
+      trigger_cycle[dest]  = stamp;
+      trigger_stalls[dest] = (stamp == cycle) ? stalls_before_now : stalls_before_last;
+    end
+  endtask
+
+  task automatic count_stalls();
+    stalls_before_last = stalls_before_now;
+    stalls_before_now  = stall_count;
+    if (status_msg_valid && !status_msg_ready) stall_count++;
+  endtask
+
+  // A STATUS loaded in cycle L carries the triggers stamped before L. Moves
+  // from L on are judged again against the counts it carried.
+  task automatic load_triggers(int dest, int loaded);
+    int first = -1;
+    if (trigger_cycle[dest] >= 0 && trigger_cycle[dest] < loaded) begin
+      held_cycle  = trigger_cycle[dest];
+      held_stalls = trigger_stalls[dest];
+      held_dest   = dest;
+    end else begin
+      held_cycle = -1;
+    end
+    trigger_cycle[dest] = -1;
+    foreach (moves_sent_cycle[dest][index]) begin
+      int stamp = moves_sent_cycle[dest][index];
+      bit trigger = sent_trigger(dest, moves_sent_value[dest][index]);
+      if (trigger && (first < 0 || stamp < first)) first = stamp;
+    end
+    foreach (moves_backlog_cycle[dest][index]) begin
+      int stamp = moves_backlog_cycle[dest][index];
+      int value = moves_backlog_value[dest][index];
+      bit trigger = backlog_trigger(dest, value, moves_backlog_old[dest][index]);
+      if (trigger && (first < 0 || stamp < first)) first = stamp;
+    end
+    if (first >= 0) note_trigger(dest, first);
+  endtask
+
+  // Moves are stamped two cycles after their port cycle and a handshake is
+  // seen one cycle after it, so cycle - stamp runs from the first cycle with
+  // the new count to the handshake
+  task automatic check_triggers();
+    if (status_msg_valid && status_msg_ready && held_cycle >= 0) begin
+      int late = (cycle - held_cycle) - (stall_count - held_stalls);
+      triggers_served++;
+      if (late > trigger_worst) trigger_worst = late;
+      if (late > STATUS_DUE_BOUND) begin
+        fail($sformatf(
+             "flow %0d STATUS due since cycle %0d left after %0d cycles, %0d stalled, bound %0d",
+             held_dest,
+             held_cycle,
+             cycle - held_cycle,
+             stall_count - held_stalls,
+             STATUS_DUE_BOUND
+             ));
+      end
+      held_cycle = -1;
+    end
+    if (held_cycle >= 0 &&
+        (cycle - held_cycle) - (stall_count - held_stalls) > STATUS_DUE_BOUND) begin
+      fail($sformatf(
+           "flow %0d STATUS due since cycle %0d held past the bound", held_dest, held_cycle));
+      held_cycle = -1;
+    end
+    for (int dest = 0; dest < NUM_NODES; dest++) begin
+      if (trigger_cycle[dest] < 0) continue;
+      if (state_of(dest) == DOWN) begin
+        trigger_cycle[dest] = -1;
+      end else if ((cycle - trigger_cycle[dest]) - (stall_count - trigger_stalls[dest]) >
+                   STATUS_DUE_BOUND) begin
+        fail($sformatf(
+             "flow %0d STATUS due since cycle %0d not loaded: sent %0d of %0d, backlog %0d of %0d",
+             dest,
+             trigger_cycle[dest],
+             sent_model[dest],
+             status_sent[dest],
+             backlog_model[dest],
+             status_backlog[dest]
+             ));
+        trigger_cycle[dest] = -1;
+      end
+    end
+  endtask
+
   // A STATUS loaded in cycle L carries the cells policed before L and the
   // reports compared before L. It is due when one of them crossed zero or
   // moved STATUS_STEP away from the counts of the STATUS before it.
@@ -790,6 +915,7 @@ module tb_tx_flow #(
       status_backlog[dest] = status_msg_backlog;
       last_load[dest] = loaded;
       forget_moves(dest, loaded);
+      load_triggers(dest, loaded);
       if (reason[dest] && reason_latest[dest] < loaded) reason[dest] = 1'b0;
       else if (reason[dest]) reason_cycle[dest] = reason_latest[dest];
 
@@ -834,6 +960,7 @@ module tb_tx_flow #(
         reason[dest] = 1'b0;
       end
     end
+    check_triggers();
     status_valid_prev = status_msg_valid;
     status_taken_prev = status_msg_valid && status_msg_ready;
   endtask
@@ -1074,6 +1201,7 @@ module tb_tx_flow #(
       credit_in_valid <= '0;
       s_backlog_valid <= 1'b0;
     end else begin
+      count_stalls();
       for (int dest = 0; dest < NUM_NODES; dest++) begin
         sent_start_prev[dest] = sent_start[dest];
         sent_start[dest] = sent_model[dest];
@@ -1246,7 +1374,10 @@ module tb_tx_flow #(
     $display("pulses %0d, STATUS %0d (%0d INIT), ACK %0d, RESYNC %0d, CREDIT pairs %0d", pulses,
              statuses, init_statuses, acks, resyncs, credit_pairs);
     $display("CREDITs met by a DOWN flow just after the reset %0d", down_credits);
+    $display("STATUS after a trigger: %0d served, at most %0d cycles besides stalls, bound %0d",
+             triggers_served, trigger_worst, STATUS_DUE_BOUND);
     if (cells_sent == 0 || pulses == 0 || statuses == 0) fail("no traffic");
+    if (triggers_served == 0) fail("no STATUS trigger served");
     if (test_name == "overdraw" && (no_credit_drops == 0 || last_credit_splits == 0)) begin
       fail("no lane 1 NO_CREDIT split");
     end
