@@ -352,7 +352,9 @@ Every test of ``dv/fab/unit/tx_flow`` also checks that each STATUS without
 INIT is due. The model keeps the sent counts and backlog reports of each flow
 since its last STATUS, and the next STATUS must follow a zero crossing of the
 backlog, a move by ``cfg_status_step`` from the counts that the last STATUS
-carried, or a refresh period.
+carried, or a refresh period. It also checks that a due STATUS leaves within
+the bound that the Ickworth Cell-Fabric Interface Verification Plan gives in
+section 3.5.
 
 4. Receive path
 ===============

@@ -236,6 +236,60 @@ assertions are listed below.
                                phase, PSLVERR only with PREADY, master fields held
    ==========================  ===================================================================
 
+3.5 Transmit flow unit testbench
+--------------------------------
+
+The unit testbench of the transmit flows (``dv/fab/unit/tx_flow``) checks
+``ick_fab_tx_flow`` at its ports against its own model, as the Ickworth
+Cell-Fabric Interface Microarchitecture gives in section 3.8. Besides checking
+that every STATUS without INIT is due, the model checks that a due STATUS
+leaves within a bound.
+
+A trigger is a cell that moves ``SENT`` at least ``STATUS_STEP`` past the
+count that the flow's last STATUS carried, or a backlog report that moves the
+backlog across zero or at least ``STATUS_STEP`` away from the backlog that
+STATUS carried, while the flow is in WAIT or UP. It holds from the cycle after
+the cell's lane handshake or the report, where sections 7.1 and 4.4 of the
+specification place the new count. A trigger is served only by a STATUS that
+carries its count. A STATUS loaded without that count leaves the trigger
+waiting, and the trigger is then judged again against the counts that this
+STATUS carried. A flow that goes DOWN drops its triggers. From the cycle in
+which a trigger holds to the handshake on ``status_msg_*`` of the STATUS that
+serves it, at most ``NUM_NODES + 4`` cycles may pass, plus every cycle in
+which ``status_msg_valid`` is high and ``status_msg_ready`` is low.
+
+The bound follows from section 7.3 of the specification. A STATUS takes its
+counts in the cycle it is chosen, so a flow can be chosen in the first cycle
+in which its trigger holds. The flows with a STATUS queued are served round
+robin at one STATUS per cycle, so at most ``NUM_NODES - 1`` other flows are
+served first, and the STATUS output register is never empty while a request
+waits. The STATUS therefore leaves at most ``NUM_NODES`` cycles after its
+trigger, plus every cycle in which the output holds a message that is not
+taken. In the block, ``status_msg_ready`` is low while link transmit holds two
+STATUS messages, which covers a STATUS placed behind a CREDIT (section 7.4 of
+the specification) and links that take no word. The specification gives no
+latency from a count to its STATUS request, so the bound adds a margin of 4
+cycles. This is one more than the 3 cycles from the first cycle of a new sent
+count to its request in the microarchitecture's pipeline (sections 3.1 and
+3.6). The flow to the node's own number never leaves DOWN, so with that
+pipeline no wait can exceed ``NUM_NODES + 2`` cycles.
+
+Every test of the folder prints the triggers served and the longest wait less
+the stalled cycles, and fails if no trigger was served. The bound and the
+longest wait over the runs of each size are listed below.
+
+.. table:: Wait from a STATUS trigger to its STATUS, stalled cycles excluded
+
+   =========  =====  ============  ===================================================
+   NUM_NODES  Bound  Longest wait  Runs
+   =========  =====  ============  ===================================================
+   2          6      4             ``random`` seed 11
+   4          8      5             ``random`` seed 12
+   8          12     6             ``random`` seed 13, ``restart`` seed 13
+   32         36     32            the other 26 runs, the longest in ``random`` seed 4
+                                   and ``status`` seed 8
+   =========  =====  ============  ===================================================
+
 4. Tests
 ========
 
