@@ -354,10 +354,12 @@ reason.
   which a write that enables the block, disables it or disables a peer can
   take effect, and a word arriving at that edge is not tested at the top
   level.
-- The tests check that every STATUS without INIT is due (the
-  specification's section 7.3), but no test checks that a due STATUS leaves
-  within a bound. A trigger lost in the cycle of a pick would show only as a
-  STATUS delayed to the next move or the refresh.
+- That a due STATUS leaves within `NUM_NODES` + 4 cycles, beyond the cycles
+  its output is held, is checked in the transmit flows' unit testbench only.
+  The specification gives no latency from a count to its STATUS, so the
+  bound has a margin of 4 cycles over the round robin, and a trigger lost in
+  the cycle of a pick and raised again within the margin would pass. The
+  top-level tests check only that every STATUS without INIT is due.
 - The consumer must raise the receive lane 1 ready only with lane 0 ready
   while lane 0 is valid (the specification's section 4.7), because two cells
   of one source are presented as a pair.
