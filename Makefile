@@ -158,11 +158,10 @@ FAB_DV_DIRS = dv/fab/tb
 
 # $(1) block, $(2) output folder, $(3) test folders
 define coverage_block
-if [ -n "$(TESTS)" ]; then \
-    selected=$$(DV_DIRS="$(3)" tools/run_tests --list $(TESTS) | grep -v '^xfail ') || true; \
-    DV_DIRS="$(3)" tools/run_tests --list $(TESTS) >/dev/null || exit 1; \
-  else \
-    selected=all; \
+selected=all; \
+  if [ -n "$(TESTS)" ]; then \
+    list=$$(DV_DIRS="$(3)" tools/run_tests --list $(TESTS)) || exit 1; \
+    selected=$$(echo "$$list" | grep -v '^xfail '); \
   fi; \
   if [ -z "$$selected" ]; then \
     echo "coverage: $(1): no test selected, not measured"; \
