@@ -169,6 +169,22 @@ module ick_egress_sched #(
     end
   end
 
+  // ===========================================================================
+  // Refill quanta
+  // ===========================================================================
+  // A quantum of 0 refills as 1. Otherwise such a queue never turns positive,
+  // and strict priority would keep its level chosen and starve the port.
+  wire [NUM_CLASSES*QUANTUM_W-1:0] refill_quantum;
+
+  genvar quantum_class;
+  generate
+    for (quantum_class = 0; quantum_class < NUM_CLASSES; quantum_class = quantum_class + 1) begin : g_quantum
+      wire [QUANTUM_W-1:0] quantum = cfg_quantum[quantum_class*QUANTUM_W+:QUANTUM_W];
+      assign refill_quantum[quantum_class*QUANTUM_W+:QUANTUM_W] =
+          quantum | {{(QUANTUM_W - 1) {1'b0}}, quantum == {QUANTUM_W{1'b0}}};
+    end
+  endgenerate
+
   localparam LAST_CLASS_INDEX = NUM_CLASSES - 1;
   localparam [CLASS_W-1:0] LAST_CLASS = LAST_CLASS_INDEX[CLASS_W-1:0];
 
@@ -194,7 +210,7 @@ module ick_egress_sched #(
       for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
         if (refresh_mask_reg[class_index]) begin
           deficit_reg[class_index] <= deficit_reg[class_index] + $signed(
-              {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cfg_quantum[class_index*QUANTUM_W+:QUANTUM_W]});
+              {{(DEFICIT_W - QUANTUM_W) {1'b0}}, refill_quantum[class_index*QUANTUM_W+:QUANTUM_W]});
         end
       end
     end
