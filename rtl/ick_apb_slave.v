@@ -128,15 +128,13 @@ module ick_apb_slave #(
   end
 
   // ---------------------------------------------------------------------------
-  // Request payload, held while req is high
+  // Request payload
   // ---------------------------------------------------------------------------
+  // The payload has no reset and changes only when a transfer starts. The core
+  // may still be sampling it after an APB reset has cleared req, and the next
+  // start waits out the settle count, so the core never sees a torn request.
   always @(posedge pclk) begin
-    if (!presetn_reg) begin
-      addr_reg  <= {`ICK_APB_ADDR_W{1'b0}};
-      wdata_reg <= 32'd0;
-      strb_reg  <= 4'd0;
-      write_reg <= 1'b0;
-    end else if (state_reg == ST_IDLE && start) begin
+    if (state_reg == ST_IDLE && start) begin
       addr_reg  <= s_apb_paddr;
       wdata_reg <= s_apb_pwdata;
       strb_reg  <= s_apb_pwrite ? s_apb_pstrb : 4'd0;
