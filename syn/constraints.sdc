@@ -6,14 +6,21 @@
 # Clocks (ps)
 # -----------------------------------------------------------------------------
 set core_period 2500
-set apb_period  10000
+set apb_period  2500
 
 create_clock -name clk  -period $core_period [get_ports clk]
 create_clock -name pclk -period $apb_period  [get_ports pclk]
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 
 set_clock_uncertainty 50 [get_clocks clk]
 set_clock_uncertainty 50 [get_clocks pclk]
+
+# The clocks are unrelated. Every crossing passes the APB slave's handshake,
+# whose payload must arrive within one period of its destination clock, so
+# the data path alone is bounded by that period and hold is not timed.
+set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk]  $core_period
+set_max_delay -ignore_clock_latency -from [get_clocks clk]  -to [get_clocks pclk] $apb_period
+set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk]  -to [get_clocks pclk]
 
 # -----------------------------------------------------------------------------
 # Core ports
@@ -32,10 +39,10 @@ set_output_delay -min 50  -clock clk $core_outputs
 set apb_inputs  [get_ports {presetn s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr* s_apb_pwdata* s_apb_pstrb* s_apb_pprot*}]
 set apb_outputs [get_ports {s_apb_prdata* s_apb_pready s_apb_pslverr}]
 
-set_input_delay  -max 3000 -clock pclk $apb_inputs
-set_input_delay  -min 200  -clock pclk $apb_inputs
-set_output_delay -max 3000 -clock pclk $apb_outputs
-set_output_delay -min 200  -clock pclk $apb_outputs
+set_input_delay  -max 750  -clock pclk $apb_inputs
+set_input_delay  -min 50   -clock pclk $apb_inputs
+set_output_delay -max 750  -clock pclk $apb_outputs
+set_output_delay -min 50   -clock pclk $apb_outputs
 
 # -----------------------------------------------------------------------------
 # Resets

@@ -9,8 +9,11 @@ create_clock -name clk -period 2500 [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 if {[llength [get_ports -quiet pclk]] > 0} {
-  create_clock -name pclk -period 10000 [get_ports pclk]
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  create_clock -name pclk -period 2500 [get_ports pclk]
+  set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] 2500
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] 2500
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
 }
 
 # -----------------------------------------------------------------------------
