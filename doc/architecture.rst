@@ -329,7 +329,11 @@ The APB reset is registered on entry in the APB clock domain, and the APB
 slave and its synchronizers are reset from that copy. At the first edge at
 which ``presetn`` is low the slave neither starts nor completes a transfer.
 PREADY and PSLVERR therefore fall at that edge, and no request raised then
-reaches the core. The request synchronizers in the core domain carry no
+reaches the core. The request payload (address, write data, strobes and
+direction) is not reset and is loaded only when a transfer starts. A request
+that the core has begun to take before an APB reset clears ``req`` is
+therefore sampled whole, and the next transfer cannot start until the slave's
+settle count has run out after the reset. The request synchronizers in the core domain carry no
 reset, so the core can answer every request while it is in reset.
 
 8. Unit size

@@ -629,7 +629,9 @@ registers do. It is built from the modules below.
 
 The APB slave raises ``req`` with the request held, and the request crosses
 through two-stage synchronizers that have no reset, so that a request met
-during a core reset is still answered. The responder in the core domain
+during a core reset is still answered. The slave's request payload has no
+reset either and changes only when a transfer starts, so a request that the
+responder is still taking is sampled whole across an APB reset. The responder in the core domain
 takes the synchronized request one cycle after ``req_sync`` rises, once every
 bit has settled, and raises the access strobe ``access_valid`` for one cycle.
 That cycle is the served cycle. Every target answers two cycles later, and
