@@ -91,8 +91,9 @@ The core domain (``clk``, ``rst_n``) holds every datapath, counter and
 configuration register. The APB domain (``pclk``, ``presetn``) holds only the
 APB4 slave and its half of the request and acknowledge handshake. The two
 clocks are asynchronous, and the APB clock must be no faster than the core
-clock. Both resets are active low and synchronous to their
-own clock, and each must be held for at least 4 cycles of its clock.
+clock. ``pclk`` may stop while no transfer is in progress. Both resets are
+active low and synchronous to their own clock, and each must be held for at
+least 4 cycles of its clock.
 
 Each reset is registered on entry, and the logic behind it is reset from
 registered copies one cycle after the port. Sections 3.2 and 3.3 give the
@@ -107,14 +108,14 @@ the initialization that follows it has ended:
 * ``s_enq_ready`` is low on both lanes, so no descriptor is accepted;
 * ``m_dec_valid``, ``m_grant_valid`` and ``m_deq_valid`` are low;
 * ``s_credit`` is ignored while ``rst_n`` is low, and counted from the first
-  cycle after it rises, because the egress keeps no state in RAM. A pulse in
-  that first cycle reaches the credit counter in the next cycle in which the
-  port has no pulse;
+  cycle in which ``rst_n`` is high, because the egress keeps no state in RAM.
+  A pulse in that first cycle reaches the credit counter in the next cycle in
+  which the port has no pulse;
 * ``m_pause`` is all zero;
 * from the second rising edge of ``clk`` at which ``rst_n`` is low, every APB
   access completes with PSLVERR, a read returning zero, and a write changing
-  nothing. An access that the core answers at the first such edge completes
-  normally.
+  nothing. A transfer in flight at the first rising edge at which ``rst_n``
+  is low completes either normally or with PSLVERR.
 
 A core reset empties every queue, returns every cell and descriptor to the
 free lists, clears every counter, credit, watermark, drop counter and error
@@ -495,6 +496,8 @@ cycle, that is after every update of the cycle before:
   ``DFREE >= DESC_XON_MARGIN``;
 * it holds otherwise.
 
+When the set and the clear conditions both hold, the bit is set.
+
 ``m_pause[g]`` is ``LOSSLESS[r]`` and the XOFF bit, so in cycle ``c + 1`` it
 reflects the counters of cycle ``c``. A dequeue and a decision applied at the
 end of the same cycle give the state of the counters after both. The descriptor margin
@@ -520,7 +523,10 @@ which is 94 + 36 = 130 cells for ``D = 1000``. ``HEADROOM_SIZE`` must be at
 least the sum of ``HEADROOM_LIMIT`` over every lossless group that can be
 paused at once. ``DESC_XOFF_MARGIN`` must be at least the copies that all
 those groups can still deliver, which is ``(ceil((D + 8) / 10.752) + 1) x
-NUM_PORTS`` per group (1,520 for ``D = 1000``).
+NUM_PORTS`` per group (1,520 for ``D = 1000``). ``XOFF[r]`` must not exceed
+``GROUP_LIMIT[r]``, ``SHARED_XOFF_MARGIN`` must be at least
+``MAX_PKT_CELLS``, and where lossy traffic shares the descriptors
+``DESC_RESERVE`` must be at least ``DESC_XOFF_MARGIN``.
 
 Lossy packets never hold a lane while a priority is lossless (section 4.2),
 so behind lossy traffic a lossless descriptor waits only one cycle for each
@@ -585,22 +591,22 @@ drop cause (1 to 8).
    0x0044                 SHARED_WATERMARK    RW      0           highest ``SH``, a write restarts
    0x0048                 HEADROOM_WATERMARK  RW      0           highest ``HR``, a write restarts
    0x004C                 DESC_WATERMARK      RW      0           highest ``DESC`` (DCOUNT_W), a write restarts
-   0x0100                 SHARED_SIZE         RW      NUM_CELLS   shadow, shared-pool size ``M``
-   0x0104                 HEADROOM_SIZE       RW      0           shadow, headroom-pool size
+   0x0100                 SHARED_SIZE         RW      NUM_CELLS   shadow, shared-pool size ``M`` (COUNT_W)
+   0x0104                 HEADROOM_SIZE       RW      0           shadow, headroom-pool size (COUNT_W)
    0x0108                 DESC_RESERVE        RW      0           shadow, ``DESC_RESERVE`` (DCOUNT_W)
    0x010C                 LOSSLESS            RW      0           shadow, [NUM_PRIOS-1:0] lossless priorities
-   0x0110                 SHARED_XOFF_MARGIN  RW      0           shadow
-   0x0114                 SHARED_XON_MARGIN   RW      0           shadow
+   0x0110                 SHARED_XOFF_MARGIN  RW      0           shadow (COUNT_W)
+   0x0114                 SHARED_XON_MARGIN   RW      0           shadow (COUNT_W)
    0x0118                 DESC_XOFF_MARGIN    RW      0           shadow (DCOUNT_W)
    0x011C                 DESC_XON_MARGIN     RW      0           shadow (DCOUNT_W)
-   0x0200 + 0x10 r        GROUP_LIMIT[r]      RW      NUM_CELLS   shadow
-   0x0204 + 0x10 r        HEADROOM_LIMIT[r]   RW      0           shadow
-   0x0208 + 0x10 r        XOFF[r]             RW      NUM_CELLS   shadow
-   0x020C + 0x10 r        XON[r]              RW      NUM_CELLS   shadow
+   0x0200 + 0x10 r        GROUP_LIMIT[r]      RW      NUM_CELLS   shadow (COUNT_W)
+   0x0204 + 0x10 r        HEADROOM_LIMIT[r]   RW      0           shadow (COUNT_W)
+   0x0208 + 0x10 r        XOFF[r]             RW      NUM_CELLS   shadow (COUNT_W)
+   0x020C + 0x10 r        XON[r]              RW      NUM_CELLS   shadow (COUNT_W)
    0x0300 + 0x4 p         CREDIT_LIMIT[p]     RW      32          direct, [7:0] credit limit
    0x1000 + 0x10 q        POLICY[q]           RW      0x20        shadow, [2:0] policy, [6:4] alpha code
-   0x1004 + 0x10 q        MIN[q]              RW      0           shadow
-   0x1008 + 0x10 q        MAX[q]              RW      NUM_CELLS   shadow
+   0x1004 + 0x10 q        MIN[q]              RW      0           shadow (COUNT_W)
+   0x1008 + 0x10 q        MAX[q]              RW      NUM_CELLS   shadow (COUNT_W)
    0x100C + 0x10 q        SCHED[q]            RW      0x4000      direct, [2:0] level, [15:8] quantum
    0x2000 + 0x4 q         QUEUE_COUNT[q]      RO      0           ``Q[q]``
    0x2400 + 0x4 q         QUEUE_WATERMARK[q]  RW      0           highest ``Q[q]``, a write restarts
@@ -617,8 +623,13 @@ check. ``CREDIT_OVERFLOW[p]`` is set when the credit counter of port ``p``
 saturates (section 10.1). A drop counter counts each decided packet once at
 every queue ``p x NUM_CLASSES + c`` where its cause at port ``p`` is not ADMIT,
 and ``INVALID_COUNT`` counts each invalid packet once. The words of cause 0
-and of causes 9 to 15 in each queue's drop-counter block are not mapped. Counters and watermarks are
-exact when read.
+and of causes 9 to 15 in each queue's drop-counter block are not mapped.
+
+Counters and watermarks are exact when read. A read returns the value at the
+end of any one core cycle from the setup phase to the completion of its
+transfer. A clearing write or a watermark restart acts at the end of one such
+cycle, and an event of that cycle is counted exactly once, either before or
+after it.
 
 9.2 Shadow set and commit
 -------------------------
@@ -666,15 +677,16 @@ the port's sticky credit-overflow flag is set.
 10.2 Scheduling
 ---------------
 
-Each queue has a priority level (0 is served first) and a quantum in cells.
-A queue is ready when the descriptor with its next departure number is cached
-at its head. A port picks its next packet when its engine has room for one (it holds the
-packet being sent and one picked ahead), it holds at least one credit, and at
-least 4 cycles have passed since its previous pick, so the readiness of the
-queue it removed from last has settled. A packet that becomes ready after a
-pick waits for the picked packet. At each pick the port scheduler takes the
-lowest level that has a ready queue, and within that level applies deficit
-round robin with a signed deficit ``DEF[q]`` per queue, zero after reset:
+Each queue has a priority level (0 is served first) and a quantum in cells. A
+quantum of 0 is used as 1. A queue is ready when the descriptor with its next
+departure number is cached at its head. A port picks its next packet when its
+engine has room for one (it holds the packet being sent and one picked ahead),
+it holds at least one credit, and at least 4 cycles have passed since its
+previous pick, so the readiness of the queue it removed from last has settled.
+A packet that becomes ready after a pick waits for the picked packet. At each
+pick the port scheduler takes the lowest level that has a ready queue, and
+within that level applies deficit round robin with a signed deficit ``DEF[q]``
+per queue, zero after reset:
 
 * a ready queue with ``DEF[q] > 0`` is eligible;
 * when the level has an eligible queue, the first eligible queue in class
@@ -714,14 +726,15 @@ every cycle.
 
 A dequeue bound holds in a block of at most two ports with one class each, in
 which the arbiter can serve every port in the same cycle. There, a port whose
-oldest unsent packet is whole sends a cell within 30 cycles (``DEQ_BOUND``),
-counted from the later of that packet's last grant and the port's previous
-dequeue, and leaving out cycles in which the port has had no credit returned
-since that dequeue. The bound allows 12 cycles for the appends and for the
-queue head to settle, 4 cycles between picks and one step to restore the
-deficit, 12 cycles for the removal and the link reads of the first cell, and
-one cycle lost to the multicast rule above. Strict priority and a busy arbiter
-can hold a port back for longer, so no bound is given for larger blocks.
+quanta are all at least ``MAX_PKT_CELLS`` and whose oldest unsent packet is
+whole sends a cell within 30 cycles (``DEQ_BOUND``), counted from the later of
+that packet's last grant and the port's previous dequeue, leaving out cycles
+in which the port's credit counter is zero. The bound allows 12 cycles for the
+appends and for the queue head to settle, 4 cycles between picks and one step
+to restore the deficit, 12 cycles for the removal and the link reads of the
+first cell, and one cycle lost to the multicast rule above. Strict priority
+and a busy arbiter can hold a port back for longer, so no bound is given for
+larger blocks.
 
 11. Same-cycle meetings
 =======================
