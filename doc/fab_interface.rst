@@ -64,10 +64,11 @@ The core domain (``clk``, ``rst_n``) holds every datapath, flow state,
 counter and configuration register, and the links and lanes are in it. The
 APB domain (``pclk``, ``presetn``) holds only the APB4 slave and its half of
 the request and acknowledge handshake. The two clocks are asynchronous, and
-the APB clock must be no faster than the core clock. Both resets are active
-low and synchronous to their own clock, and each must be held for at least 4
-cycles of its clock. Each reset is registered on entry, and the logic behind
-it is reset from registered copies one cycle after the port.
+the APB clock must be no faster than the core clock. ``pclk`` may stop while
+no transfer is in progress. Both resets are active low and synchronous to
+their own clock, and each must be held for at least 4 cycles of its clock.
+Each reset is registered on entry, and the logic behind it is reset from
+registered copies one cycle after the port.
 
 3.2 Core reset
 --------------
@@ -225,8 +226,9 @@ not usable gets no new word.
 
 A word is taken on a link in a cycle where ``s_link_valid`` and
 ``s_link_ready`` of the link are both high. ``s_link_ready`` never depends on
-``s_link_valid`` in the same cycle. Each link has a FIFO of 4 words, and its
-ready is high while the FIFO has room. Every taken word is counted in
+``s_link_valid`` in the same cycle. A presented word must be held, with its
+check error, until it is taken. Each link has a FIFO of 4 words, and its ready
+is high while the FIFO has room. Every taken word is counted in
 ``LINK_RECEIVED``, whatever becomes of it.
 
 4.7 Receive lanes
@@ -332,10 +334,14 @@ leaves DOWN.
    ==========  ====================================  ======================================================
    State       Event                                 Action
    ==========  ====================================  ======================================================
-   any         peer disabled or node not active      DOWN at once, timer loaded with ``QUIET_TIME``
+   any         peer disabled or node not active      DOWN at once, timer loaded with ``QUIET_TIME`` in
+                                                     every such cycle, so the first INIT leaves no earlier
+                                                     than ``QUIET_TIME`` cycles after the node becomes
+                                                     active and the peer is enabled
    DOWN        timer run out, peer enabled, node     INIT, and STATUS with INIT sent at once
                active
    INIT        a refresh period since the last INIT  STATUS with INIT sent again
+               was picked (section 7.3)
    INIT, WAIT  CREDIT with ACK                       WAIT, ``SENT`` = BASE, ``LIMIT`` = LIMIT, the timer
                                                      loaded with ``QUIET_TIME`` on entry to WAIT only
    WAIT        CREDIT without ACK, LIMIT newer       ``LIMIT`` = LIMIT
@@ -474,13 +480,15 @@ pulses on its own, so several destinations can pulse in one cycle.
 A STATUS without INIT is queued for a flow in WAIT or UP when its backlog
 changes between zero and non-zero, when ``SENT`` or ``BACKLOG`` differs by at
 least ``STATUS_STEP`` from the value that the last STATUS of the flow carried,
-and at least once per refresh period (``REFRESH_PERIOD``). A STATUS takes its
-values in the cycle it is chosen for a link, so a change that it already
-carries queues no further STATUS. A jump of ``SENT`` to the BASE of an ACK is
-not a move. A STATUS with INIT is sent in INIT as section
-6.1 gives. Each STATUS carries the flow's next status number, its ``SENT``
-and ``BACKLOG``. At most one STATUS leaves per cycle, and the flows with a
-STATUS queued are served round robin.
+and at least once per refresh period (``REFRESH_PERIOD``). At most one STATUS
+leaves per cycle, and the flows with a STATUS queued are served round robin. A
+STATUS takes ``SENT`` and ``BACKLOG`` in the cycle in which the round robin
+picks its flow, so a change that it already carries queues no further STATUS,
+and the refresh period counts from that pick. The message then waits for a
+free link register (section 7.4) for as long as the links are stalled. A jump
+of ``SENT`` to the BASE of an ACK is not a move. A STATUS with INIT is sent in
+INIT as section 6.1 gives. Each STATUS carries the flow's next status number,
+its ``SENT`` and ``BACKLOG``.
 
 7.4 Placement on the links
 --------------------------
@@ -1477,9 +1485,10 @@ given in the Ickworth Cell-Fabric Interface Verification Plan.
    ======================================================  ======================================================
    Transmit lanes, random destinations, upstream holding   both lanes accept on 100% of cycles
    credits, four links taking a word per cycle
-   Receive lanes, 8 sources at full credit rate, fabric    both lanes deliver on at least 99% of cycles in steady
-   delay 20 to 80 cycles per cell over 4 links, consumer   state
-   ready
+   Receive lanes, 8 sources at full credit rate that       both lanes deliver on at least 99% of cycles in steady
+   spread their data cells over the links by a rotating    state
+   pointer, as section 7.4 gives, fabric delay 20 to 80
+   cycles per cell over 4 links, consumer ready
    Latency                                                 as the latency table
    Credit shares, four sources backlogged, weights         each source's delivered share within 2% of its weight
    1:2:4:8, egress rate 1.5 cells per cycle                share over 20,000 cycles
