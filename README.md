@@ -205,7 +205,7 @@ cycles per word. Each names the make target and test that measured it.
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | Transmit lanes, random destinations, upstream holding credits, four links taking a word per cycle | both lanes accept on 100% of cycles | 100.00% of lane-cycles | `make test` (`fab_tx_full_rate`) |
-| Receive lanes, 8 sources at full credit rate, consumer ready | both lanes deliver on at least 99% of cycles | 99.78% of lane-cycles, 2.00 cells granted per cycle | `make test` (`fab_rx_rate`) |
+| Receive lanes, 8 sources at full credit rate that spread their data cells over the links by a rotating pointer (the specification's section 7.4), consumer ready | both lanes deliver on at least 99% of cycles | 99.78% of lane-cycles and 2.00 cells granted per cycle, measured with sources whose link pointers move by one link every cycle, in step at all eight sources, rather than past each placed cell | `make test` (`fab_rx_rate`) |
 | Latency | transmit handshake to link at most 4 cycles, in-order cell link to lane at most 8, CREDIT to first pulse at most 6 | 3, 8 and 5 cycles | `make test` (`fab_latency`) |
 | Credit shares, weights 1:2:4:8, egress rate 1.5 cells per cycle, 20,000 cycles | each within 2% of its weight share | 6.664%, 13.337%, 26.688% and 53.312% at 1.5007 cells per cycle | `make test` (`fab_credit_shares`) |
 | Egress rate 1.0 and 1.5 cells per cycle | within 1% | 0.9988 and 1.4993 cells per cycle | `make test` (`fab_rate_accuracy`) |
@@ -306,10 +306,6 @@ reason.
   simulation only, and no task composes the unit results into the two
   whole-block properties, so they stay bounded. In simulation the same
   checks run in every top-level test.
-- The specification does not fix the core cycle in which an APB read
-  samples the block. `registers_pause` therefore accepts a `PAUSE_STATE`
-  read that equals the model's pause vector in any core cycle of its
-  transfer (about 36 cycles), so a value a few cycles stale passes.
 - The APB clock must be no faster than the core clock, because the crossing
   relies on that to return to idle after an APB reset.
 - Two planted faults are waived because no test can see them: a reset value
