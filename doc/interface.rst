@@ -607,7 +607,7 @@ drop cause (1 to 8).
    0x1000 + 0x10 q        POLICY[q]           RW      0x20        shadow, [2:0] policy, [6:4] alpha code
    0x1004 + 0x10 q        MIN[q]              RW      0           shadow (COUNT_W)
    0x1008 + 0x10 q        MAX[q]              RW      NUM_CELLS   shadow (COUNT_W)
-   0x100C + 0x10 q        SCHED[q]            RW      0x4000      direct, [2:0] level, [15:8] quantum
+   0x100C + 0x10 q        SCHED[q]            RW      0x4000      direct, [2:0] level, [15:8] quantum (0 is used as 1)
    0x2000 + 0x4 q         QUEUE_COUNT[q]      RO      0           ``Q[q]``
    0x2400 + 0x4 q         QUEUE_WATERMARK[q]  RW      0           highest ``Q[q]``, a write restarts
    0x2800 + 0x4 g         GROUP_WATERMARK[g]  RW      0           highest ``GS[g] + GH[g]``, a write restarts
