@@ -247,6 +247,7 @@ class ick_apb;
   ick_tm_model      model;
   bit               expect_error;
   int               timeout;
+  longint           setup_cycle;
 
   function new(virtual ick_tm_if vif, ick_tm_model model);
     this.vif   = vif;
@@ -273,6 +274,7 @@ class ick_apb;
     rdata = 0;
     err   = 0;
     if (!immediate) @(posedge vif.pclk);
+    setup_cycle = model.cycle + 1;
     vif.psel    <= 1;
     vif.penable <= 0;
     vif.pwrite  <= write;
@@ -327,18 +329,17 @@ class ick_apb;
   endtask
 
   // PAUSE_STATE follows m_pause from cycle to cycle, so the read is compared
-  // with the model over the core cycles that the transfer spans
+  // with the model over the core cycles from its setup phase to its completion
   task read_pause(int word);
     bit [31:0] data;
     bit err;
     bit done;
-    longint first = model.cycle + 1;
     transfer(0, R_PAUSE_STATE + 4 * word, 0, 0, data, err, done);
     if (!done) return;
     if (err)
       model.fail($sformatf("read of PAUSE_STATE[%0d] completed with PSLVERR", word));
     else
-      model.check_pause_read(word, data, first, model.cycle + 1);
+      model.check_pause_read(word, data, setup_cycle, model.cycle + 1);
   endtask
 
   task write(int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
