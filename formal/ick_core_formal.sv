@@ -111,6 +111,9 @@ module ick_core_formal #(
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
+  wire [NUM_PORTS*`ICK_CREDIT_W-1:0] port_credit = {
+      dut.u_egress.g_port[1].u_port.credit_reg, dut.u_egress.g_port[0].u_port.credit_reg};
+
   ick_core_checker #(
       .NUM_PORTS    (NUM_PORTS),
       .NUM_CLASSES  (NUM_CLASSES),
@@ -139,7 +142,8 @@ module ick_core_formal #(
       .m_deq_cell    (m_deq_cell),
       .m_deq_sop     (m_deq_sop),
       .m_deq_eop     (m_deq_eop),
-      .s_credit      (s_credit),
+      .port_credit   (port_credit),
+      .cfg_quantum   (dut.cfg_quantum),
       .obs_free_cells(dut.obs_free_cells),
       .init_done     (dut.init_done),
       .deq_copies    (dut.deq_copies),

@@ -29,7 +29,8 @@ module ick_core_checker #(
     input wire [`ICK_LANES*CELL_W-1:0] m_deq_cell,
     input wire [       `ICK_LANES-1:0] m_deq_sop,
     input wire [       `ICK_LANES-1:0] m_deq_eop,
-    input wire [        NUM_PORTS-1:0] s_credit,
+    input wire [NUM_PORTS*CREDIT_W-1:0] port_credit,
+    input wire [NUM_QUEUES*QUANTUM_W-1:0] cfg_quantum,
     input wire [          COUNT_W-1:0] obs_free_cells,
     input wire                         init_done,
     input wire [`ICK_LANES*COPY_W-1:0] deq_copies,
@@ -101,7 +102,6 @@ module ick_core_checker #(
   reg [L*CELL_W-1:0]    release_cell_d2;
 
   // Progress
-  reg [NUM_PORTS-1:0]   credit_seen;
   reg [NUM_PORTS*WAIT_W-1:0] wait_count;
 
   wire live = armed && rst_n && init_done;
@@ -206,6 +206,8 @@ module ick_core_checker #(
   reg [L*QUEUE_W-1:0]       deq_queue;
   reg [NUM_PORTS-1:0]       port_sent;
   reg [NUM_PORTS-1:0]       port_waiting;
+  reg [NUM_PORTS-1:0]       port_counted;
+  reg [NUM_PORTS-1:0]       port_bounded;
 
   wire same_cell = (&m_deq_valid) && (m_deq_cell[0+:CELL_W] == m_deq_cell[CELL_W+:CELL_W]);
 
@@ -242,12 +244,16 @@ module ick_core_checker #(
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       port_sent[p] = 1'b0;
       port_waiting[p] = 1'b0;
+      port_counted[p] = port_credit[p*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}};
+      port_bounded[p] = 1'b1;
       for (i = 0; i < L; i = i + 1)
         if (m_deq_valid[i] && m_deq_port[i*PORT_W+:PORT_W] == p) port_sent[p] = 1'b1;
-      for (k = 0; k < NUM_CLASSES; k = k + 1)
+      for (k = 0; k < NUM_CLASSES; k = k + 1) begin
         if (head_order[p*NUM_CLASSES+k] != next_order[p*NUM_CLASSES+k] &&
             complete[(p*NUM_CLASSES+k)*ORDERS+head_order[p*NUM_CLASSES+k][CELL_W-1:0]])
           port_waiting[p] = 1'b1;
+        if (cfg_quantum[(p*NUM_CLASSES+k)*QUANTUM_W+:QUANTUM_W] < MAX_PKT_CELLS) port_bounded[p] = 1'b0;
+      end
     end
   end
 
@@ -271,12 +277,8 @@ module ick_core_checker #(
     enq_d4 <= enq_d3;
     enq_d5 <= enq_d4;
 
-    if (!rst_n) begin
+    if (!rst_n)
       for (pointer = 0; pointer < NUM_CELLS; pointer = pointer + 1) held[pointer] <= 1'b0;
-      credit_seen <= {NUM_PORTS{1'b0}};
-    end else begin
-      credit_seen <= s_credit | (credit_seen & ~port_sent);
-    end
 
     if (!live) begin
       for (i = 0; i < L; i = i + 1) begin
@@ -380,8 +382,9 @@ module ick_core_checker #(
 
       // Port waits with a whole packet and a credit
       for (p = 0; p < NUM_PORTS; p = p + 1)
-        if (port_sent[p] || !port_waiting[p]) wait_count[p*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
-        else if (credit_seen[p] && wait_count[p*WAIT_W+:WAIT_W] != {WAIT_W{1'b1}})
+        if (port_sent[p] || !port_waiting[p] || !port_bounded[p])
+          wait_count[p*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+        else if (port_counted[p] && wait_count[p*WAIT_W+:WAIT_W] != {WAIT_W{1'b1}})
           wait_count[p*WAIT_W+:WAIT_W] <= wait_count[p*WAIT_W+:WAIT_W] + 1'b1;
     end
   end
@@ -623,7 +626,10 @@ module ick_core_checker #(
   // ---------------------------------------------------------------------------
   // A bound of zero leaves progress unchecked. The dequeue bound of the
   // specification holds only at two ports with one class each, so the proof
-  // harness sets it and the 16-port testbench leaves it at zero.
+  // harness sets it and the 16-port testbench leaves it at zero. A wait
+  // counts the cycles in which the port's credit counter is not zero, and
+  // restarts while a quantum of the port is below MAX_PKT_CELLS, because a
+  // deficit of 1 - MAX_PKT_CELLS then takes more than one refill.
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_progress

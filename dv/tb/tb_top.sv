@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_top.sv : ick_tm testbench top level
 // =============================================================================
+`include "ick_defs.vh"
 
 module tb_top;
   import ick_tb_pkg::*;
@@ -173,6 +174,13 @@ module tb_top;
       .init_done     (init_done)
   );
 
+  // Credit counters of the port engines
+  wire [NUM_PORTS*`ICK_CREDIT_W-1:0] port_credit;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_credit
+    assign port_credit[p*`ICK_CREDIT_W +: `ICK_CREDIT_W] = dut.u_egress.g_port[p].u_port.credit_reg;
+  end
+
   // Bound parameters are taken from the ick_tm instance. The specification's
   // dequeue bound holds only in a block of at most two ports with one class
   // each, so it is checked there alone. The model invariants follow the cells
@@ -205,7 +213,8 @@ module tb_top;
       .m_deq_cell    (m_deq_cell),
       .m_deq_sop     (m_deq_sop),
       .m_deq_eop     (m_deq_eop),
-      .s_credit      (s_credit),
+      .port_credit   (tb_top.port_credit),
+      .cfg_quantum   (cfg_quantum),
       .obs_free_cells(obs_free_cells),
       .init_done     (init_done),
       .deq_copies    (deq_copies),
