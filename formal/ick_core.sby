@@ -36,7 +36,8 @@ cover: depth 40
 # Fixed traffic releases every pointer three times by cycle 93
 turns: mode cover
 turns: depth 94
-# Fixed traffic at a quantum of one cell, so every packet ends a deficit
+# Fixed traffic at a quantum of one longest packet, so most packets end a
+# deficit and the dequeue bound still applies
 deficit: mode bmc
 deficit: depth 80
 deficit: timeout 1200
@@ -54,7 +55,7 @@ deficit: abc bmc3
 [script]
 full: read_slang -I . ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
 turns: read_slang -I . -D ICK_CORE_TURNS ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
-deficit: read_slang -I . -D ICK_CORE_TURNS -D ICK_CORE_QUANTUM_ONE ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
+deficit: read_slang -I . -D ICK_CORE_TURNS -D ICK_CORE_QUANTUM_LONGEST ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
 hierarchy -top ick_core_formal
 proc
 # The RAM returns X on a read of the address written in the same cycle.

@@ -66,10 +66,11 @@ module ick_registers #(
   localparam [COUNT_W-1:0]   NO_CELLS     = {COUNT_W{1'b0}};
   localparam [DCOUNT_W-1:0]  NO_DESCS     = {DCOUNT_W{1'b0}};
   localparam [LEVEL_W-1:0]   LEVEL        = {LEVEL_W{1'b0}};
-`ifdef ICK_CORE_QUANTUM_ONE
-  // A quantum of one cell takes every deficit to zero or below after each
-  // packet, which the reset quantum reaches only after 64 cells of a port.
-  localparam [QUANTUM_W-1:0] QUANTUM      = 8'h01;
+`ifdef ICK_CORE_QUANTUM_LONGEST
+  // A quantum of one longest packet takes a deficit to zero or below after
+  // most packets, which the reset quantum reaches only after 64 cells of a
+  // port. It is also the smallest quantum under the dequeue bound.
+  localparam [QUANTUM_W-1:0] QUANTUM      = MAX_PKT_CELLS[QUANTUM_W-1:0];
 `else
   localparam [QUANTUM_W-1:0] QUANTUM      = 8'h40;
 `endif
