@@ -101,6 +101,10 @@ class ick_tests;
   task run(string name);
     $display("[test] %s, NUM_CELLS %0d, DESC_PER_POOL %0d, NUM_PORTS %0d, NUM_CLASSES %0d", name,
              env.sizes.num_cells, env.sizes.desc_per_pool, num_ports, num_classes);
+    if (progress_test(name)) begin
+      progress_run(name);
+      return;
+    end
     if (!full_geometry() && !(name inside {"small_stress", "small_stress_reset", "small_unicast_flood",
                                            "small_full_queue", "small_numbering", "small_deficit"}))
       $fatal(1, "test %s runs only with %0d ports and %0d classes", name, NP, NC);
@@ -907,6 +911,7 @@ class ick_tests;
 
   `include "ick_tests_dwrr.svh"
   `include "ick_tests_small.svh"
+  `include "ick_tests_progress.svh"
   `include "ick_tests_yield.svh"
   `include "ick_tests_corner.svh"
 
