@@ -244,6 +244,16 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
    small_deficit              1 to 4    Two packets per queue at a quantum of 2 cells, so that the   10.2          Known failure
                                         deficit falls below zero, then a multicast packet per
                                         class, each copy leaving on its own port and class
+   progress_clipped_credit    1         A credit clipped at a ``CREDIT_LIMIT`` of 0 sets the         10.1, 10.3    Passes
+                                        overflow flag, five one-cell packets then wait at that
+                                        port with no credit, none is sent and the wait is not
+                                        counted, while the other port sends its own
+   progress_low_quantum       1, 2, 4   36-cell packets on both lanes at 0.2 cells per lane and      10.2, 10.3    Passes
+                                        cycle at quanta of 1 or 2 cells, with credits returned
+                                        per freed slot, so that most packets wait for more than
+                                        one refill and the dequeue bound does not apply
+   progress_full_quantum      1, 2      The same load at quanta of 36 to 255 cells, every wait       10.3          Passes
+                                        within 30 cycles with a credit
    cover_closure              1         Every cover point of section 4 hit by the list               Plan 5        Passes
    =========================  ========  ===========================================================  ============  ==============
 
@@ -342,11 +352,15 @@ The top-level testbench also runs blocks with fewer ports or classes, set by
 widths, and the reference model numbers queues and groups from the instance's
 port and class counts by the formulas of section 2 of the Interface
 Specification. Only ``small_stress``, ``small_stress_reset``,
-``small_unicast_flood``, ``small_full_queue``, ``small_numbering`` and
-``small_deficit`` run at these geometries, and any other test stops with an
-error. At two ports with one class the bound core checker also checks the
-dequeue bound of section 10.3 of the Interface Specification. The runs are
-listed below with their results in ``make test``.
+``small_unicast_flood``, ``small_full_queue``, ``small_numbering``,
+``small_deficit`` and the ``progress_`` tests run at these geometries, and
+any other test stops with an error. At two ports with one class the bound
+core checker also checks the dequeue bound of section 10.3 of the Interface
+Specification (``a_deq_progress``). It counts the cycles in which the port's credit
+counter is at least one, from the later of the oldest unsent packet's last
+grant and the port's last dequeue, and only while every quantum of the port
+is at least MAX_PKT_CELLS. The runs are listed below with their results in
+``make test``.
 
 .. table:: Runs at other geometries
 
@@ -388,6 +402,31 @@ one-cell packets and stops, so ``small_full_queue`` and
 ``small_unicast_flood`` fail there too and are not listed. The
 ``small_stress`` runs at one class stop at the same fault, so they do not yet
 show whether another lies behind it.
+
+The ``progress_`` tests run at two ports with one class, 1024 cells and 512
+descriptors per pool. They measure each wait on the reference model as well,
+in the cycles that start with a credit in the model's counter, and compute
+the refills ahead of each packet from the quantum and the packets that the
+port has started. ``progress_low_quantum`` fails when no packet waits for
+more than one refill, and ``progress_full_quantum`` when a wait exceeds 30
+cycles. The runs are listed below with the quanta and the longest waits by
+that measure, each given for port 0 and then port 1.
+
+.. table:: Dequeue bound runs
+
+   =======================  ====  ==========  =============  ======
+   Test                     Seed  Quanta      Longest waits  Result
+   =======================  ====  ==========  =============  ======
+   progress_clipped_credit  1     64, 64      0, 13          Passes
+   progress_low_quantum     1     1, 1        85, 85         Passes
+   progress_low_quantum     2     2, 2        49, 49         Passes
+   progress_low_quantum     4     1, 2        85, 49         Passes
+   progress_full_quantum    1     91, 36      15, 15         Passes
+   progress_full_quantum    2     172, 146    15, 15         Passes
+   =======================  ====  ==========  =============  ======
+
+In both ``progress_full_quantum`` runs the bound checker fails at a
+``DEQ_BOUND`` of 14 and passes at 15, so its count agrees with the model's.
 
 3.2 Unit tests
 --------------
@@ -652,8 +691,11 @@ multicast fan-out into queue appends is checked to 11 cycles. The bound
 checkers of these three run in every top-level test and in the unit tests
 of their units. The dequeue
 bound of the interface specification (30 cycles, section 10.3) holds only
-at two ports with one class each, so the proof and the top-level runs at
-that size set it, and the other runs leave it off.
+at two ports with one class each, and only while every quantum of the port
+is at least MAX_PKT_CELLS. It counts the cycles in which the port's credit
+counter is at least one. The proof and the top-level runs at that size set
+it, and the other runs leave it off. The proof's ``deficit`` task runs at a
+quantum of MAX_PKT_CELLS (3 cells) so that the bound applies there.
 
 8. Line and branch coverage
 ===========================
