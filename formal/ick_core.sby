@@ -13,6 +13,7 @@ progress
 cover
 turns
 deficit
+refill
 
 [options]
 multiclock off
@@ -41,6 +42,11 @@ turns: depth 94
 deficit: mode bmc
 deficit: depth 80
 deficit: timeout 1200
+# The same at a quantum of one cell, where a queue waits for several refills
+# and the dequeue bound does not apply
+refill: mode bmc
+refill: depth 80
+refill: timeout 1200
 
 [engines]
 prove: abc pdr
@@ -51,11 +57,13 @@ progress: abc bmc3
 cover: smtbmc yices
 turns: smtbmc yices
 deficit: abc bmc3
+refill: abc bmc3
 
 [script]
 full: read_slang -I . ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
 turns: read_slang -I . -D ICK_CORE_TURNS ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
 deficit: read_slang -I . -D ICK_CORE_TURNS -D ICK_CORE_QUANTUM_LONGEST ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
+refill: read_slang -I . -D ICK_CORE_TURNS -D ICK_CORE_QUANTUM_ONE ick_ram_1r1w.v ick_sync.v ick_admission_decide.v ick_admission.v ick_lossless.v ick_free_bank.v ick_grant_engine.v ick_free_cells.v ick_multicast_lane.v ick_multicast_append.v ick_multicast_refcount.v ick_multicast.v ick_queue_free_list.v ick_queue_heads.v ick_queue_link_mem.v ick_queue_manager.v ick_egress_rr.v ick_egress_sched.v ick_egress_port.v ick_egress_remove_arb.v ick_egress_link_arb.v ick_egress_deq_arb.v ick_egress.v ick_registers_fixed.v ick_tm.v ick_core_checker.sv ick_core_formal.sv --top ick_core_formal
 hierarchy -top ick_core_formal
 proc
 # The RAM returns X on a read of the address written in the same cycle.
@@ -78,6 +86,7 @@ grant: chformal -remove c:*a_cells_* c:*a_grant_owed_* c:*a_deq_*
 deq: chformal -remove c:*a_cells_* c:*a_grant_* c:*a_deq_progress c:*a_deq_banks_differ
 progress: chformal -remove c:*a_cells_* c:*a_grant_* c:*a_deq_owned_* c:*a_deq_order_* c:*a_deq_copies c:*a_deq_banks_differ
 deficit: chformal -remove c:*a_cells_* c:*a_grant_* c:*a_deq_banks_differ
+refill: chformal -remove c:*a_cells_* c:*a_grant_* c:*a_deq_progress c:*a_deq_banks_differ
 cover: chformal -remove -cover c:*c_three_turns
 turns: chformal -remove -cover c:*c_init_done c:*c_regrant c:*c_queue_* c:*c_both_*
 

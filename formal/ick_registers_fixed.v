@@ -71,6 +71,10 @@ module ick_registers #(
   // most packets, which the reset quantum reaches only after 64 cells of a
   // port. It is also the smallest quantum under the dequeue bound.
   localparam [QUANTUM_W-1:0] QUANTUM      = MAX_PKT_CELLS[QUANTUM_W-1:0];
+`elsif ICK_CORE_QUANTUM_ONE
+  // A quantum of one cell leaves a deficit as low as 1 - MAX_PKT_CELLS, so a
+  // queue becomes eligible again only after several refills.
+  localparam [QUANTUM_W-1:0] QUANTUM      = 8'h01;
 `else
   localparam [QUANTUM_W-1:0] QUANTUM      = 8'h40;
 `endif
