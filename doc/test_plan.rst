@@ -695,7 +695,8 @@ at two ports with one class each, and only while every quantum of the port
 is at least MAX_PKT_CELLS. It counts the cycles in which the port's credit
 counter is at least one. The proof and the top-level runs at that size set
 it, and the other runs leave it off. The proof's ``deficit`` task runs at a
-quantum of MAX_PKT_CELLS (3 cells) so that the bound applies there.
+quantum of MAX_PKT_CELLS (3 cells) so that the bound applies there, and its
+``refill`` task keeps queue order at a quantum of 1 cell.
 
 8. Line and branch coverage
 ===========================
