@@ -368,9 +368,9 @@ is at least MAX_PKT_CELLS. The runs are listed below with their results in
    Test                  Seed  Ports  Classes  Cells  Descriptors  Result
                                                       per pool
    ====================  ====  =====  =======  =====  ===========  =============================
-   small_stress          11    2      1        256    512          Known failure, one class
-   small_stress          12    2      1        1024   512          Known failure, one class
-   small_stress_reset    11    2      1        512    512          Known failure, one class
+   small_stress          11    2      1        256    512          Passes
+   small_stress          12    2      1        1024   512          Passes
+   small_stress_reset    11    2      1        512    512          Passes
    small_stress          13    16     4        512    512          Passes
    small_stress          14    8      4        1024   512          Passes
    small_stress_reset    12    8      4        512    512          Passes
@@ -384,24 +384,10 @@ is at least MAX_PKT_CELLS. The runs are listed below with their results in
    small_numbering       3     16     4        512    512          Passes
    small_numbering       4     8      4        1024   512          Passes
    small_deficit         1     16     8        4096   2048         Passes
-   small_deficit         2     2      1        256    512          Known failure, one class
+   small_deficit         2     2      1        256    512          Passes
    small_deficit         3     16     4        512    512          Passes
    small_deficit         4     8      4        1024   512          Passes
    ====================  ====  =====  =======  =====  ===========  =============================
-
-The runs at one class fail on the scheduler. Once a packet leaves its queue's
-deficit at zero or below, section 10.2 moves the port's pointer on to the next
-class, which with one class is class 0 again. In ``small_deficit`` a port
-sends a 6-cell packet at a quantum of 2 cells and then never sends the 3-cell
-packet queued behind it, so the dequeue bound fails in every cycle until the
-drain gives up. When a multicast packet to both ports follows instead, port 0
-sends the copy queued for port 1 with ``m_deq_class`` 1, a class the block
-does not have, and ``Q[1]`` falls below zero before port 0 sends its own
-copy. With the reset quantum of 64 cells, a port at one class sends 64
-one-cell packets and stops, so ``small_full_queue`` and
-``small_unicast_flood`` fail there too and are not listed. The
-``small_stress`` runs at one class stop at the same fault, so they do not yet
-show whether another lies behind it.
 
 The ``progress_`` tests run at two ports with one class, 1024 cells and 512
 descriptors per pool. They measure each wait on the reference model as well,
