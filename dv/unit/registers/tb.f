@@ -8,4 +8,5 @@ rtl/ick_registers_monitor.v
 rtl/ick_registers_drops.v
 rtl/ick_registers.v
 dv/checkers/ick_registers_checker.sv
+dv/checkers/ick_apb_slave_checker.sv
 dv/unit/registers/tb_registers.sv

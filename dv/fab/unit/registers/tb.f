@@ -9,4 +9,5 @@ rtl/fab/ick_fab_registers_config.v
 rtl/fab/ick_fab_registers.v
 dv/fab/checkers/ick_fab_registers_checker.sv
 dv/fab/checkers/ick_fab_registers_counter_checker.sv
+dv/checkers/ick_apb_slave_checker.sv
 dv/fab/unit/registers/tb_registers.sv
