@@ -48,7 +48,20 @@ module tb_registers #(
   reg rst_n = 1'b0;
   reg others_done = 1'b1;
 
-  always #3.65 pclk = ~pclk;
+  // The APB clock may be as fast as the core clock, never faster. Its first
+  // rising edge can be moved against the core clock's.
+  realtime pclk_half = 3.65ns;
+  realtime pclk_phase = 0ns;
+
+  initial begin
+    real value_ns;
+    if ($value$plusargs("PCLK_HALF_NS=%f", value_ns)) pclk_half = value_ns * 1ns;
+    if ($value$plusargs("PCLK_PHASE_NS=%f", value_ns)) pclk_phase = value_ns * 1ns;
+    $display("APB clock half period %0.2f ns, phase %0.2f ns", pclk_half / 1ns, pclk_phase / 1ns);
+    #(pclk_phase);
+    forever #(pclk_half) pclk = ~pclk;
+  end
+
   always #1.25 clk = ~clk;
 
   // ---------------------------------------------------------------------------
@@ -510,21 +523,22 @@ module tb_registers #(
     $display("running %s", test_name);
     reset_all();
     case (test_name)
-      "reset_values":   test_reset_values();
-      "access_types":   test_access_types();
-      "byte_strobes":   test_byte_strobes();
-      "commit":         test_commit();
-      "drop_counters":  test_drop_counters();
-      "drop_clear":     test_drop_clear();
-      "watermarks":     test_watermarks();
-      "sticky_errors":  test_sticky_errors();
-      "unmapped":       test_unmapped();
-      "core_reset":     test_core_reset();
-      "core_reset_mid": test_core_reset_mid();
-      "apb_reset_mid":  test_apb_reset_mid();
-      "drop_reset":     test_drop_reset();
-      "drop_single":    test_drop_single();
-      default:          $fatal(1, "unknown test %s", test_name);
+      "reset_values":          test_reset_values();
+      "access_types":          test_access_types();
+      "byte_strobes":          test_byte_strobes();
+      "commit":                test_commit();
+      "drop_counters":         test_drop_counters();
+      "drop_clear":            test_drop_clear();
+      "watermarks":            test_watermarks();
+      "sticky_errors":         test_sticky_errors();
+      "unmapped":              test_unmapped();
+      "core_reset":            test_core_reset();
+      "core_reset_mid":        test_core_reset_mid();
+      "apb_reset_mid":         test_apb_reset_mid();
+      "drop_reset":            test_drop_reset();
+      "drop_single":           test_drop_single();
+      "apb_reset_after_start": test_apb_reset_after_start();
+      default:                 $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge pclk);
     if (errors == 0) $display("TEST PASSED");

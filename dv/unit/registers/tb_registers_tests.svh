@@ -689,6 +689,135 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // APB reset at the edge after a transfer starts
+  // ---------------------------------------------------------------------------
+  // The abandoned transfer counts as passed to the core when the core goes
+  // active for it. A write passed on must then be performed whole, and one
+  // that was not must leave every register as it was.
+  bit victim_armed = 0;
+
+  task automatic crossing_traffic(input bit [15:0] watched[$]);
+    bit [15:0] addr = watched[$urandom_range(watched.size()-1)];
+    case ($urandom_range(2))
+      0:       expect_read(16'h0000, 32'h49434B01, "ID between the APB resets");
+      1:       expect_read(addr, shadow_model[addr], "read between the APB resets");
+      default: write_model(addr, $urandom);
+    endcase
+  endtask
+
+  task automatic test_apb_reset_after_start;
+    bit [15:0] watched[$] = '{16'h0104, 16'h0110, 16'h0114, 16'h0204, 16'h0300, 16'h031C,
+                              16'h100C, 16'h1014};
+    bit [15:0] list[$];
+    int taken_writes = 0;
+    int kept_writes = 0;
+    model_reset();
+    foreach (watched[i]) write_model(watched[i], $urandom);
+
+    for (int round = 0; round < 40; round++) begin
+      bit write = (round % 4 != 3);
+      bit [15:0] target = watched[$urandom_range(watched.size()-1)];
+      bit [15:0] other = watched[$urandom_range(watched.size()-1)];
+      bit [3:0] strb = (round % 3 == 0) ? 4'hF : {3'($urandom), 1'b1};
+      bit [31:0] lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      bit [31:0] data = $urandom;
+      bit [31:0] old_value;
+      bit [31:0] new_value;
+      bit [31:0] first_data;
+      bit first_error;
+      bit [31:0] other_data = $urandom;
+      bit taken = 0;
+      bit abandoned = 0;
+      int kind;
+      bit [31:0] reset_value;
+      bit [31:0] mask;
+      map_entry(target, kind, reset_value, mask);
+
+      fork
+        begin
+          bit [31:0] unused;
+          bit error;
+          repeat ($urandom_range(3, 1)) crossing_traffic(watched);
+          old_value = shadow_model[target];
+          new_value = ((old_value & ~lanes) | (data & lanes)) & mask;
+          if (new_value == old_value) begin
+            data = ~data;
+            new_value = ((old_value & ~lanes) | (data & lanes)) & mask;
+          end
+          victim_armed = 1;
+          apb_access(write, target, data, strb, unused, error);
+          victim_armed = 0;
+          abandoned = last_abandoned;
+        end
+
+        // presetn is low at the first edge after the one that raised req
+        begin
+          wait (victim_armed && dut.apb_req === 1'b1);
+          @(negedge pclk);
+          presetn = 1'b0;
+          repeat ($urandom_range(7, 4)) @(posedge pclk);
+          presetn <= 1'b1;
+
+          // Access set up in the first cycle after the reset
+          if (round % 2 == 0) apb_read(target, first_data, first_error);
+          else apb_access(1'b1, other, other_data, 4'hF, first_data, first_error);
+        end
+
+        begin
+          wait (victim_armed && dut.apb_req === 1'b1);
+          fork
+            begin
+              @(posedge dut.active_reg);
+              taken = 1;
+            end
+            repeat (40) @(posedge clk);
+          join_any
+          disable fork;
+        end
+      join
+
+      if (!abandoned) fail("transfer completed through the APB reset");
+      if (first_error) fail("first access after the APB reset: PSLVERR");
+      if (write && taken) begin
+        taken_writes++;
+        shadow_model[target] = new_value;
+        if (!shadowed(target)) active_model[target] = new_value;
+      end else if (write) begin
+        kept_writes++;
+      end
+      if (round % 2 == 0 && first_data !== shadow_model[target])
+        fail($sformatf(
+             "%s 0x%04h %s: first read after the APB reset 0x%08h, old 0x%08h, new 0x%08h",
+             write ? "write" : "read",
+             target,
+             taken ? "taken by the core" : "not taken",
+             first_data,
+             old_value,
+             new_value
+             ));
+      if (round % 2 == 1) begin
+        map_entry(other, kind, reset_value, mask);
+        shadow_model[other] = other_data & mask;
+        if (!shadowed(other)) active_model[other] = other_data & mask;
+      end
+      foreach (watched[i])
+        expect_read(watched[i], shadow_model[watched[i]], $sformatf(
+                    "round %0d, %s 0x%04h %s", round, write ? "write" : "read", target,
+                    taken ? "taken by the core" : "not taken"));
+    end
+
+    // Every read-write register and the configuration outputs
+    all_offsets(list);
+    foreach (list[i]) begin
+      if (shadow_model.exists(list[i]))
+        expect_read(list[i], shadow_model[list[i]], "whole map after the APB resets");
+    end
+    check_cfg("after the APB resets");
+    $display("%0d abandoned writes taken by the core, %0d not taken", taken_writes, kept_writes);
+    if (taken_writes == 0) fail("no abandoned write reached the core");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // One event on each lane, checked against its neighbours
   // ---------------------------------------------------------------------------
   task automatic test_drop_single;

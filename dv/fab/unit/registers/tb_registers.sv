@@ -85,17 +85,21 @@ module tb_registers #(
   reg rst_n = 1'b0;
   reg presetn = 1'b0;
 
-  // The APB clock may be as fast as the core clock, never faster
+  // The APB clock may be as fast as the core clock, never faster. Its first
+  // rising edge can be moved against the core clock's.
   realtime pclk_half = 3.65ns;
+  realtime pclk_phase = 0ns;
 
   initial begin
-    real half_ns;
-    if ($value$plusargs("PCLK_HALF_NS=%f", half_ns)) pclk_half = half_ns * 1ns;
-    $display("APB clock half period %0.2f ns", pclk_half / 1ns);
+    real value_ns;
+    if ($value$plusargs("PCLK_HALF_NS=%f", value_ns)) pclk_half = value_ns * 1ns;
+    if ($value$plusargs("PCLK_PHASE_NS=%f", value_ns)) pclk_phase = value_ns * 1ns;
+    $display("APB clock half period %0.2f ns, phase %0.2f ns", pclk_half / 1ns, pclk_phase / 1ns);
+    #(pclk_phase);
+    forever #(pclk_half) pclk = ~pclk;
   end
 
   always #1.25 clk = ~clk;
-  always #(pclk_half) pclk = ~pclk;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -740,25 +744,26 @@ module tb_registers #(
     $display("running %s", test_name);
     reset_all();
     case (test_name)
-      "reset_values":       test_reset_values();
-      "access_types":       test_access_types();
-      "byte_strobes":       test_byte_strobes();
-      "refused_writes":     test_refused_writes();
-      "node_id_lock":       test_node_id_lock();
-      "unmapped":           test_unmapped();
-      "status_inputs":      test_status_inputs();
-      "counters":           test_counters();
-      "counter_collisions": test_counter_collisions();
-      "counter_wrap":       test_counter_wrap();
-      "reads_in_traffic":   test_reads_in_traffic();
-      "clears_in_traffic":  test_clears_in_traffic();
-      "sticky_errors":      test_sticky_errors();
-      "core_reset_traffic": test_core_reset_traffic();
-      "core_reset_access":  test_core_reset_access();
-      "apb_reset_access":   test_apb_reset_access();
-      "first_access":       test_first_access();
-      "random_mix":         test_random_mix();
-      default:              $fatal(1, "unknown test %s", test_name);
+      "reset_values":          test_reset_values();
+      "access_types":          test_access_types();
+      "byte_strobes":          test_byte_strobes();
+      "refused_writes":        test_refused_writes();
+      "node_id_lock":          test_node_id_lock();
+      "unmapped":              test_unmapped();
+      "status_inputs":         test_status_inputs();
+      "counters":              test_counters();
+      "counter_collisions":    test_counter_collisions();
+      "counter_wrap":          test_counter_wrap();
+      "reads_in_traffic":      test_reads_in_traffic();
+      "clears_in_traffic":     test_clears_in_traffic();
+      "sticky_errors":         test_sticky_errors();
+      "core_reset_traffic":    test_core_reset_traffic();
+      "core_reset_access":     test_core_reset_access();
+      "apb_reset_access":      test_apb_reset_access();
+      "first_access":          test_first_access();
+      "apb_reset_after_start": test_apb_reset_after_start();
+      "random_mix":            test_random_mix();
+      default:                 $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge pclk);
     if (served_count == 0) fail("no access reached the core");

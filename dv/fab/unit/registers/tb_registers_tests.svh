@@ -566,6 +566,158 @@ task automatic test_first_access;
 endtask
 
 // -----------------------------------------------------------------------------
+// APB reset at the edge after a transfer starts
+// -----------------------------------------------------------------------------
+// The abandoned transfer counts as passed to the core when the core serves
+// it. A write passed on must then be performed whole, and one that was not
+// must leave every register as it was.
+bit victim_armed = 0;
+
+function automatic [31:0] watched_value(input [15:0] addr);
+  int kind, index, slot;
+  decode(addr, kind, index, slot);
+  if (kind == KIND_WEIGHT) return {24'd0, weight_model[index]};
+  return config_model[index];
+endfunction
+
+function automatic [31:0] watched_mask(input [15:0] addr);
+  int kind, index, slot;
+  decode(addr, kind, index, slot);
+  if (kind == KIND_WEIGHT) return 32'hFF;
+  return config_mask[index];
+endfunction
+
+task automatic test_apb_reset_after_start;
+  bit [15:0] watched[$] = '{
+      ADDR_NODE_CONTROL + 16'h8,
+      ADDR_NODE_CONTROL + 16'hC,
+      ADDR_NODE_CONTROL + 16'h18,
+      ADDR_NODE_CONTROL + 16'h1C,
+      ADDR_NODE_CONTROL + 16'h20,
+      ADDR_WEIGHT,
+      ADDR_WEIGHT + 16'hC,
+      16'(ADDR_WEIGHT + 4 * WRAP_NODE)
+  };
+  int taken_writes = 0;
+  int kept_writes = 0;
+  traffic_on = 1;
+  event_percent = 30;
+  foreach (watched[i]) write(watched[i], $urandom, "watched register set up");
+
+  for (int round = 0; round < 40; round++) begin
+    bit is_write = (round % 4 != 3);
+    bit [15:0] target = watched[$urandom_range(watched.size()-1)];
+    bit [15:0] other = watched[$urandom_range(watched.size()-1)];
+    bit [3:0] strb = (round % 3 == 0) ? 4'hF : {3'($urandom), 1'b1};
+    bit [31:0] lanes = strobe_mask(strb);
+    bit [31:0] mask = watched_mask(target);
+    bit [31:0] data = $urandom;
+    bit [31:0] old_value;
+    bit [31:0] new_value;
+    bit [31:0] first_data;
+    bit first_error;
+    bit first_abandoned;
+    bit [31:0] other_data = $urandom;
+    bit taken = 0;
+    bit decided = 0;
+    bit abandoned = 0;
+
+    fork
+      begin
+        bit [31:0] unused;
+        bit error;
+        repeat ($urandom_range(
+            3, 1
+        )) begin
+          bit [15:0] addr = watched[$urandom_range(watched.size()-1)];
+          case ($urandom_range(
+              2
+          ))
+            0:       read(random_offset(), "read between the APB resets");
+            1:       read(addr, "watched read between the APB resets");
+            default: write(addr, $urandom, "write between the APB resets");
+          endcase
+        end
+        old_value = watched_value(target);
+        new_value = ((old_value & ~lanes) | (data & lanes)) & mask;
+        if (new_value == old_value) begin
+          data = ~data;
+          new_value = ((old_value & ~lanes) | (data & lanes)) & mask;
+        end
+        victim_armed = 1;
+        apb_access(is_write, target, data, strb, unused, error, abandoned);
+        victim_armed = 0;
+      end
+
+      // presetn is low at the first edge after the one that raised req
+      begin
+        wait (victim_armed && dut.apb_req === 1'b1);
+        @(negedge pclk);
+        presetn = 1'b0;
+        repeat ($urandom_range(7, 4)) @(posedge pclk);
+
+        // The model gives a serve to the request the master issued last, so
+        // presetn is held until the abandoned request has been served or can
+        // no longer be
+        wait (decided);
+        @(posedge pclk);
+        presetn <= 1'b1;
+
+        // Access set up in the first cycle after the reset
+        if (round % 2 == 0)
+          apb_access(1'b0, target, 32'd0, 4'd0, first_data, first_error, first_abandoned);
+        else apb_access(1'b1, other, other_data, 4'hF, first_data, first_error, first_abandoned);
+        if (first_abandoned || first_error !== expect_error || first_data !== expect_data)
+          fail($sformatf(
+               "first access after the APB reset: model expects %0s 0x%08h, seen %0s 0x%08h",
+               expect_error ? "PSLVERR" : "OKAY",
+               expect_data,
+               first_error ? "PSLVERR" : "OKAY",
+               first_data
+               ));
+      end
+
+      begin
+        wait (victim_armed && dut.apb_req === 1'b1);
+        repeat (8) begin
+          @(posedge clk);
+          if (served_strobe) taken = 1;
+        end
+        decided = 1;
+      end
+    join
+
+    if (!abandoned) fail("transfer completed through the APB reset");
+    if (is_write && taken) taken_writes++;
+    else if (is_write) kept_writes++;
+    if (round % 2 == 0 && first_data !== ((is_write && taken) ? new_value : old_value))
+      fail($sformatf(
+           "%s 0x%04h %s: first read after the APB reset 0x%08h, old 0x%08h, new 0x%08h",
+           is_write ? "write" : "read",
+           target,
+           taken ? "served by the core" : "not served",
+           first_data,
+           old_value,
+           new_value
+           ));
+    foreach (watched[i])
+    read(watched[i], $sformatf(
+         "round %0d, %s 0x%04h %s",
+         round,
+         is_write ? "write" : "read",
+         target,
+         taken ? "served by the core" : "not served"
+         ));
+  end
+
+  quiet(4);
+  check_outputs("after the APB resets");
+  read_all("whole map after the APB resets");
+  $display("%0d abandoned writes served by the core, %0d not served", taken_writes, kept_writes);
+  if (taken_writes == 0) fail("no abandoned write reached the core");
+endtask
+
+// -----------------------------------------------------------------------------
 // Everything at once
 // -----------------------------------------------------------------------------
 task automatic test_random_mix;
