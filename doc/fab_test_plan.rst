@@ -35,6 +35,8 @@ The testbench is built from the parts below.
    Environment          ick_fab_env.svh           Cycle loop, set-up, resets, drain, counter checks
    Tests                ick_fab_tests.svh         Tests selected by ``+TEST``
    Bound checker        ick_fab_checker.sv        Reset, handshakes, link words, credit invariant, APB
+   Bound checker        ick_apb_slave_checker.sv  APB request payload changes only as a new request is
+                                                  raised, through APB resets as well
    ===================  ========================  ======================================================
 
 The peer nodes are a second implementation of the specification, written
@@ -290,6 +292,40 @@ longest wait over the runs of each size are listed below.
                                    and ``status`` seed 8
    =========  =====  ============  ===================================================
 
+3.6 Register unit testbench
+---------------------------
+
+The unit testbench of the registers (``dv/fab/unit/registers``) drives
+``ick_fab_registers`` through its APB port and its event inputs and checks
+every response against its own model. The APB slave's checker from
+``dv/checkers/`` is bound in it as in the top-level testbench.
+
+The test ``apb_reset_after_req`` drives ``presetn`` low at the first rising
+edge of ``pclk`` after a transfer starts, among other accesses, so that the
+core's sample of the request can meet the edge at which the APB side leaves
+reset. A write that the core served must then be performed whole, and a set
+of configuration and weight registers is read back to show that no other
+register changed. An access set up in the first cycle after the reset must
+be served normally. The core clock has a half period of 1.25 ns in every run,
+and the APB clock of each run is given below.
+
+.. table:: Runs of apb_reset_after_req
+
+   ====  ======================  ==========
+   Seed  APB half period (ns)    Phase (ns)
+   ====  ======================  ==========
+   27    1.25                    0
+   28    1.25                    0.4
+   29    1.25                    1.25
+   30    1.25                    2.1
+   31    1.4                     0.7
+   32    1.8                     0.3
+   ====  ======================  ==========
+
+A simulation without delays cannot show a torn sample of the request, so the
+test relies on the checker, which fails whenever the request payload changes
+without a new request.
+
 4. Tests
 ========
 
@@ -453,7 +489,8 @@ that size. The register map, the figures and the system runs are run at the
 product size only, and other sizes run in the unit testbenches.
 
 Every fabric checker of ``dv/fab/checkers/`` is bound in every top-level
-test, so the unit assertions run at the top level too. A checker holds its
+test, so the unit assertions run at the top level too, and so is the APB
+slave's checker from ``dv/checkers/``. A checker holds its
 checks until the first reset of its domain, because a run from a random
 start has random state until then.
 

@@ -36,6 +36,8 @@ The top-level testbench is built from the parts below.
                                                          lane, shared with the grant-lane proof
    Bound checker        ick_multicast_fanout_checker.sv  Each completion appended once at every port of its
                                                          bitmap, shared with the fan-out check
+   Bound checker        ick_apb_slave_checker.sv         The APB request payload changes only as a new
+                                                         request is raised, through APB resets as well
    ===================  ===============================  ====================================================
 
 The reference model is a transaction-level copy of the specification. It
@@ -481,6 +483,11 @@ product or layout size.
    registers      core_reset           1      Accesses during core reset and initialization       3.2           Passes
    registers      core_reset_mid       1      Core reset during an APB transfer                   3.3           Passes
    registers      apb_reset_mid        1      APB reset during a transfer                         3.3           Passes
+   registers      apb_reset_after_req  6      APB reset at the first edge after a transfer        3.1, 3.3      Passes
+                                              starts, at equal clocks in four phases and at two
+                                              slower APB clocks. A write that the core took is
+                                              performed whole, no other register changes, and
+                                              the first access after the reset is served
    ram            random               14     Random reads and writes against a reference array,  Architecture  Passes
                                               flop and macro branches, packed and unpacked        3.3
                                               widths
@@ -489,6 +496,13 @@ product or layout size.
    ram            fill                 6      Every entry written, then read back                 Architecture  Passes
                                                                                                   3.3
    =============  ===================  =====  ==================================================  ============  ======
+
+The APB clock of ``apb_reset_after_req`` has a half period of 1.25 ns (with
+phase offsets of 0, 0.4, 1.25 and 2.1 ns), 1.4 ns and 1.8 ns against the core
+clock's 1.25 ns, so the core's sample of the request can fall on the edge at
+which the APB side leaves reset. A simulation without delays cannot show a
+torn sample, so the bound APB slave checker fails the test whenever the
+request payload changes without a new request.
 
 The RAM wrapper's tests run each memory shape of both sizes (the cell links,
 reference counts, free-pointer pairs, descriptor free lists, descriptors and

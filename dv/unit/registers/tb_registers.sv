@@ -523,22 +523,22 @@ module tb_registers #(
     $display("running %s", test_name);
     reset_all();
     case (test_name)
-      "reset_values":          test_reset_values();
-      "access_types":          test_access_types();
-      "byte_strobes":          test_byte_strobes();
-      "commit":                test_commit();
-      "drop_counters":         test_drop_counters();
-      "drop_clear":            test_drop_clear();
-      "watermarks":            test_watermarks();
-      "sticky_errors":         test_sticky_errors();
-      "unmapped":              test_unmapped();
-      "core_reset":            test_core_reset();
-      "core_reset_mid":        test_core_reset_mid();
-      "apb_reset_mid":         test_apb_reset_mid();
-      "drop_reset":            test_drop_reset();
-      "drop_single":           test_drop_single();
-      "apb_reset_after_start": test_apb_reset_after_start();
-      default:                 $fatal(1, "unknown test %s", test_name);
+      "reset_values":        test_reset_values();
+      "access_types":        test_access_types();
+      "byte_strobes":        test_byte_strobes();
+      "commit":              test_commit();
+      "drop_counters":       test_drop_counters();
+      "drop_clear":          test_drop_clear();
+      "watermarks":          test_watermarks();
+      "sticky_errors":       test_sticky_errors();
+      "unmapped":            test_unmapped();
+      "core_reset":          test_core_reset();
+      "core_reset_mid":      test_core_reset_mid();
+      "apb_reset_mid":       test_apb_reset_mid();
+      "drop_reset":          test_drop_reset();
+      "drop_single":         test_drop_single();
+      "apb_reset_after_req": test_apb_reset_after_req();
+      default:               $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge pclk);
     if (errors == 0) $display("TEST PASSED");

@@ -698,16 +698,26 @@
 
   task automatic crossing_traffic(input bit [15:0] watched[$]);
     bit [15:0] addr = watched[$urandom_range(watched.size()-1)];
-    case ($urandom_range(2))
+    case ($urandom_range(
+        2
+    ))
       0:       expect_read(16'h0000, 32'h49434B01, "ID between the APB resets");
       1:       expect_read(addr, shadow_model[addr], "read between the APB resets");
       default: write_model(addr, $urandom);
     endcase
   endtask
 
-  task automatic test_apb_reset_after_start;
-    bit [15:0] watched[$] = '{16'h0104, 16'h0110, 16'h0114, 16'h0204, 16'h0300, 16'h031C,
-                              16'h100C, 16'h1014};
+  task automatic test_apb_reset_after_req;
+    bit [15:0] watched[$] = '{
+        16'h0104,
+        16'h0110,
+        16'h0114,
+        16'h0204,
+        16'h0300,
+        16'h031C,
+        16'h100C,
+        16'h1014
+    };
     bit [15:0] list[$];
     int taken_writes = 0;
     int kept_writes = 0;
@@ -801,9 +811,13 @@
         if (!shadowed(other)) active_model[other] = other_data & mask;
       end
       foreach (watched[i])
-        expect_read(watched[i], shadow_model[watched[i]], $sformatf(
-                    "round %0d, %s 0x%04h %s", round, write ? "write" : "read", target,
-                    taken ? "taken by the core" : "not taken"));
+      expect_read(watched[i], shadow_model[watched[i]], $sformatf(
+                  "round %0d, %s 0x%04h %s",
+                  round,
+                  write ? "write" : "read",
+                  target,
+                  taken ? "taken by the core" : "not taken"
+                  ));
     end
 
     // Every read-write register and the configuration outputs

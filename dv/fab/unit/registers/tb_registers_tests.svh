@@ -587,7 +587,7 @@ function automatic [31:0] watched_mask(input [15:0] addr);
   return config_mask[index];
 endfunction
 
-task automatic test_apb_reset_after_start;
+task automatic test_apb_reset_after_req;
   bit [15:0] watched[$] = '{
       ADDR_NODE_CONTROL + 16'h8,
       ADDR_NODE_CONTROL + 16'hC,
