@@ -326,6 +326,15 @@ A simulation without delays cannot show a torn sample of the request, so the
 test relies on the checker, which fails whenever the request payload changes
 without a new request.
 
+The answer travels the other way under the same rule. The registers checker
+requires that the core withdraws its acknowledge only after ``req`` has
+fallen, a core reset included, and that the answer is stable while the
+acknowledge is high. The test ``core_reset_answered`` resets the core from
+the edge after it answers a read to three edges later, with seeds 33 and 34
+at equal clocks (phases 0 and 1.3 ns), seed 35 at an APB half period of
+1.8 ns and seed 36 at the default of 3.65 ns. Each read must end with PSLVERR
+and zero data, or return the value written before.
+
 4. Tests
 ========
 

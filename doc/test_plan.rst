@@ -488,6 +488,10 @@ product or layout size.
                                               slower APB clocks. A write that the core took is
                                               performed whole, no other register changes, and
                                               the first access after the reset is served
+   registers      core_reset_answered  4      Core reset from the edge after the core answers a   3.2, 3.3      Passes
+                                              read to three edges later, at equal and slower APB
+                                              clocks. The read ends with PSLVERR and zero data,
+                                              or returns the value written before
    ram            random               14     Random reads and writes against a reference array,  Architecture  Passes
                                               flop and macro branches, packed and unpacked        3.3
                                               widths

@@ -127,6 +127,18 @@ module ick_registers_checker #(
   a_error_carries_no_data :
   assert property (p_error_carries_no_data);
 
+  // The APB side takes the answer while req is high, so the acknowledge is
+  // withdrawn only after req has fallen, a core reset included
+  property p_ack_held_for_request;
+    @(posedge clk) core_started && $fell(
+        ack
+    ) |-> !$past(
+        req
+    );
+  endproperty
+  a_ack_held_for_request :
+  assert property (p_ack_held_for_request);
+
   property p_access_pulse;
     @(posedge clk) disable iff (!rst_n) access_valid |=> !access_valid;
   endproperty

@@ -127,6 +127,18 @@ module ick_fab_registers_checker #(
   a_response_stable :
   assert property (p_response_stable);
 
+  // The APB side takes the answer while req is high, so the acknowledge is
+  // withdrawn only after req has fallen, a core reset included
+  property p_ack_held_for_request;
+    @(posedge clk) core_started && $fell(
+        ack
+    ) |-> !$past(
+        req
+    );
+  endproperty
+  a_ack_held_for_request :
+  assert property (p_ack_held_for_request);
+
   property p_error_carries_no_data;
     @(posedge clk) core_started && $rose(
         ack

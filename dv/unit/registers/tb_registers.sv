@@ -538,6 +538,7 @@ module tb_registers #(
       "drop_reset":          test_drop_reset();
       "drop_single":         test_drop_single();
       "apb_reset_after_req": test_apb_reset_after_req();
+      "core_reset_answered": test_core_reset_answered();
       default:               $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge pclk);

@@ -832,6 +832,52 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Core reset just after the core answers a read
+  // ---------------------------------------------------------------------------
+  // The APB side samples the answer one pclk cycle after it sees the
+  // acknowledge, so the core reset is placed from the edge after the answer
+  // to a few edges later. The read must end with PSLVERR and zero data, or
+  // with the value written before.
+  task automatic test_core_reset_answered;
+    int completed = 0;
+    int errored = 0;
+    for (int round = 0; round < 40; round++) begin
+      bit [31:0] value = 32'($urandom_range(NUM_CELLS, 1));
+      bit [31:0] data;
+      bit error;
+      int delay = round % 4;
+      model_reset();
+      write_model(16'h0104, value);
+      fork
+        apb_read(16'h0104, data, error);
+        begin
+          wait (dut.apb_req === 1'b1);
+          wait (dut.ack_reg === 1'b1);
+          repeat (delay) @(posedge clk);
+          rst_n <= 1'b0;
+          repeat ($urandom_range(8, 4)) @(posedge clk);
+          rst_n <= 1'b1;
+        end
+      join
+      if (error) begin
+        errored++;
+        if (data !== 0) fail($sformatf("read ended with PSLVERR and data 0x%08h", data));
+      end else begin
+        completed++;
+        if (data !== value)
+          fail($sformatf(
+               "read answered %0d core cycles before the core reset returned 0x%08h, wrote 0x%08h",
+               delay,
+               data,
+               value
+               ));
+      end
+      wait_init();
+    end
+    $display("%0d reads completed, %0d ended with PSLVERR", completed, errored);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // One event on each lane, checked against its neighbours
   // ---------------------------------------------------------------------------
   task automatic test_drop_single;

@@ -762,6 +762,7 @@ module tb_registers #(
       "apb_reset_access":    test_apb_reset_access();
       "first_access":        test_first_access();
       "apb_reset_after_req": test_apb_reset_after_req();
+      "core_reset_answered": test_core_reset_answered();
       "random_mix":          test_random_mix();
       default:               $fatal(1, "unknown test %s", test_name);
     endcase

@@ -718,6 +718,52 @@ task automatic test_apb_reset_after_req;
 endtask
 
 // -----------------------------------------------------------------------------
+// Core reset just after the core answers a read
+// -----------------------------------------------------------------------------
+// The APB side samples the answer one pclk cycle after it sees the
+// acknowledge, so the core reset is placed from the edge after the answer to
+// a few edges later. The read must end with PSLVERR and zero data, or with the
+// value written before.
+task automatic test_core_reset_answered;
+  int completed = 0;
+  int errored = 0;
+  for (int round = 0; round < 40; round++) begin
+    bit [31:0] value = 32'($urandom_range(255, 4));
+    bit [31:0] rdata;
+    bit error;
+    bit abandoned;
+    int delay = round % 4;
+    write(ADDR_QUANTUM, value, "QUANTUM before the core reset");
+    fork
+      apb_access(1'b0, ADDR_QUANTUM, 32'd0, 4'd0, rdata, error, abandoned);
+      begin
+        wait (dut.apb_req === 1'b1);
+        wait (dut.ack_reg === 1'b1);
+        repeat (delay) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat ($urandom_range(8, 4)) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    if (error) begin
+      errored++;
+      if (rdata !== 0) fail($sformatf("read ended with PSLVERR and data 0x%08h", rdata));
+    end else begin
+      completed++;
+      if (rdata !== value)
+        fail($sformatf(
+             "read answered %0d core cycles before the core reset returned 0x%08h, wrote 0x%08h",
+             delay,
+             rdata,
+             value
+             ));
+    end
+    repeat (4) @(posedge pclk);
+  end
+  $display("%0d reads completed, %0d ended with PSLVERR", completed, errored);
+endtask
+
+// -----------------------------------------------------------------------------
 // Everything at once
 // -----------------------------------------------------------------------------
 task automatic test_random_mix;
