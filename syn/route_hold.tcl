@@ -42,3 +42,21 @@ if { [ick_routed_hold before] < $margin } {
   detailed_route {*}$::all_args
   ick_routed_hold after
 }
+
+# -----------------------------------------------------------------------------
+# Setup after the hold cells
+# -----------------------------------------------------------------------------
+# Input paths whose hold at BC needs long chains of hold cells are left with
+# little setup slack at WC, and the hold cells added above can take the rest.
+# Setup is then repaired once more on the extracted wires, keeping every hold
+# cell, and the changed nets are routed again.
+if { [worst_slack -max] < 0 } {
+  puts [format "Routed setup before repair worst %8.2f ps" [worst_slack -max]]
+  global_route -start_incremental
+  repair_timing -setup -setup_margin 0 -skip_buffer_removal -verbose
+  detailed_placement
+  global_route -end_incremental
+  detailed_route {*}$::all_args
+  ick_routed_hold setup
+  puts [format "Routed setup after repair  worst %8.2f ps" [worst_slack -max]]
+}
