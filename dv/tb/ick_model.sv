@@ -146,6 +146,7 @@ typedef struct {
 class ick_tm_model;
   localparam int LOSSY_SLOTS = 8;
   localparam int PAUSE_LOG   = 256;
+  localparam int NUM_LEVELS  = 8;
 
   ick_sizes    sizes;
   ick_cfg      shadow;
@@ -751,6 +752,62 @@ class ick_tm_model;
       if (ready_at + priority_slack < picked_after)
         fail($sformatf("port %0d sends queue %0d at level %0d while queue %0d at level %0d waits since cycle %0d",
                        p, q, level[q], other, level[other], ready_at));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Scheduling
+  // ===========================================================================
+  // Cells that a refill adds to a deficit. A quantum of 0 is used as 1.
+  function int refill_cells(int quantum_field);
+    return (quantum_field == 0) ? 1 : quantum_field;
+  endfunction
+
+  // Order in which port p sends the packets it holds, by the pick rule of the
+  // scheduler over the levels and quanta now set. Every deficit starts at
+  // zero and every level's pointer at class 0, as after a core reset, and a
+  // queue that holds a packet counts as ready at every pick.
+  function void port_order(int p, output ick_pkt order [$]);
+    ick_pkt held    [NC][$];
+    int     deficit [NC];
+    int     pointer [NUM_LEVELS];
+    int     left = 0;
+
+    order.delete();
+    for (int c = 0; c < num_classes; c++) begin
+      held[c]    = queue[queue_of(p, c)];
+      deficit[c] = 0;
+      left      += held[c].size();
+    end
+    foreach (pointer[l]) pointer[l] = 0;
+
+    while (left > 0) begin
+      int lowest = NUM_LEVELS;
+      int pick   = -1;
+
+      // Lowest level with a packet
+      for (int c = 0; c < num_classes; c++)
+        if (held[c].size() > 0 && level[queue_of(p, c)] < lowest) lowest = level[queue_of(p, c)];
+
+      // First eligible class at or after the pointer
+      for (int k = 0; k < num_classes && pick < 0; k++) begin
+        int c = (pointer[lowest] + k) % num_classes;
+        if (held[c].size() > 0 && level[queue_of(p, c)] == lowest && deficit[c] > 0) pick = c;
+      end
+
+      // Refill step
+      if (pick < 0) begin
+        for (int c = 0; c < num_classes; c++)
+          if (held[c].size() > 0 && level[queue_of(p, c)] == lowest)
+            deficit[c] += refill_cells(quantum[queue_of(p, c)]);
+        continue;
+      end
+
+      order.push_back(held[pick][0]);
+      deficit[pick] -= held[pick][0].len;
+      void'(held[pick].pop_front());
+      left--;
+      pointer[lowest] = (deficit[pick] > 0) ? pick : (pick + 1) % num_classes;
     end
   endfunction
 

@@ -841,7 +841,7 @@ class ick_tests;
       end
       if (!ready) break;
       if (pick < 0) begin
-        for (int c = 0; c < NC; c++) if (dwrr_lens[c].size() > 0) deficit[c] += quanta[c];
+        for (int c = 0; c < NC; c++) if (dwrr_lens[c].size() > 0) deficit[c] += model.refill_cells(quanta[c]);
         continue;
       end
       begin
