@@ -119,6 +119,7 @@ class ick_tests;
       "scheduler_shares":         scheduler_shares();
       "scheduler_idle_pick":      scheduler_idle_pick();
       "scheduler_dwrr":           scheduler_dwrr();
+      "sched_zero_quantum":       sched_zero_quantum();
       "dt_dwrr":                  dt_dwrr();
       "multicast_accept_rate":    multicast_accept_rate();
       "cover_closure":            cover_closure();
@@ -906,6 +907,7 @@ class ick_tests;
   endtask
 
   `include "ick_tests_dwrr.svh"
+  `include "ick_tests_quantum.svh"
   `include "ick_tests_small.svh"
   `include "ick_tests_yield.svh"
   `include "ick_tests_corner.svh"
