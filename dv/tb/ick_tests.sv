@@ -89,6 +89,20 @@ class ick_tests;
     for (int c = C_INVALID; c <= C_LANE; c++) apb.read_check(drop_addr(q, c));
   endtask
 
+  // Random SCHED value, with quanta from 0 to 64. Where tb_top binds the
+  // dequeue bound (two ports, one class) quanta start at the longest packet,
+  // because the bound allows a single refill to restore a deficit.
+  function bit [31:0] random_sched();
+    int lowest = (num_ports <= 2 && num_classes == 1) ? MAX_LEN : 0;
+    return $urandom_range(7) | ($urandom_range(64, lowest) << 8);
+  endfunction
+
+  function int zero_quanta();
+    int n = 0;
+    for (int q = 0; q < num_queues; q++) n += model.quantum[q] == 0;
+    return n;
+  endfunction
+
   // Holds every port's credits from the start so that queues fill
   task start_held();
     env.credit_hold = 16'hFFFF;
@@ -432,7 +446,8 @@ class ick_tests;
       policy(q, code, $urandom_range(7), (code == P_MINALLOC || code == P_DYNAMIC) ? $urandom_range(8) : 0,
              (code == P_PARTITION) ? $urandom_range(12, 4) : $urandom_range(60, 4));
     end
-    for (int q = 0; q < NQ; q++) apb.write(R_SCHED + 16 * q, $urandom_range(7) | ($urandom_range(64, 1) << 8));
+    for (int q = 0; q < NQ; q++) apb.write(R_SCHED + 16 * q, random_sched());
+    $display("[policies] random levels with %0d queues at a quantum of 0", zero_quanta());
     env.commit();
     check(!model.commit_refused, "random policy set refused");
     env.credit_hold = 0;

@@ -102,7 +102,7 @@
       if (codes[q] == P_MINALLOC || codes[q] == P_DYNAMIC) mins[q] = small_take(budget, $urandom_range(6));
       if (codes[q] == P_PARTITION) maxes[q] = small_take(budget, $urandom_range(2 * MAX_LEN, 1));
       policy(q, codes[q], alphas[q], mins[q], maxes[q]);
-      if (sched) apb.write(R_SCHED + 16 * q, $urandom_range(7) | ($urandom_range(64, 1) << 8));
+      if (sched) apb.write(R_SCHED + 16 * q, random_sched());
     end
 
     // Shared pool from what is left
@@ -111,9 +111,9 @@
     else if (!open && $urandom_range(2) == 0) shared -= $urandom_range(shared / 2);
     shared_size(shared);
     env.commit();
-    $display("[small] cycle %0d: %0d queues set, lossless %02h, headroom %0d, shared %0d, commit %s",
+    $display("[small] cycle %0d: %0d queues set, lossless %02h, headroom %0d, shared %0d, commit %s, %0d quanta of 0",
              model.cycle, every_queue ? num_queues : small_count(changed), lossless, headroom, shared,
-             model.commit_refused ? "refused" : "accepted");
+             model.commit_refused ? "refused" : "accepted", zero_quanta());
     if (model.commit_refused) apb.write(R_ERROR, 1);
   endtask
 
