@@ -147,6 +147,12 @@ descriptors per pool) unless the seeds column gives ``P`` for the product size.
    scheduler_dwrr             1, 5      Cells of two level 1 queues with quanta 48 and 16 within     10.2          Passes
                                         one longest packet plus one quantum of the model's deficit
                                         round robin
+   sched_zero_quantum         1 P       Queues at a quantum of 0, each backlog built with credits    10.2          Passes
+                                        held and then released: alone on their port (one with a
+                                        36-cell packet), at level 0 over a level 1 queue at quantum
+                                        64 on three ports, and sharing a level with quanta of 3 and
+                                        4 cells. Every cell leaves within 3,000 cycles in the pick
+                                        order of the model, which uses a quantum of 0 as 1
    dt_dwrr                    1, 6      Three overloaded level 1 queues of one port with quanta 48,  5.4, 10.2     Passes
                                         24 and 12 and alphas 1, 1 and 2 in M = 640: mean occupancy
                                         within 2 cells of the settled value, never above the
