@@ -93,8 +93,7 @@ class ick_tests;
   // dequeue bound (two ports, one class) quanta start at the longest packet,
   // because the bound allows a single refill to restore a deficit.
   function bit [31:0] random_sched();
-    int lowest = (num_ports <= 2 && num_classes == 1) ? MAX_LEN : 0;
-    return $urandom_range(7) | ($urandom_range(64, lowest) << 8);
+    return $urandom_range(7) | ($urandom_range(64) << 8);
   endfunction
 
   function int zero_quanta();
