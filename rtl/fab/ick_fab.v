@@ -314,6 +314,7 @@ module ick_fab #(
       .clk               (clk),
       .rst_n             (link_tx_rst_n_reg),
       .cfg_node_id       (cfg_node_id),
+      .node_active       (node_active_reg),
       .cfg_link_enable   (cfg_link_enable),
       .link_up           (link_up),
       .cell_valid        (cell_valid),

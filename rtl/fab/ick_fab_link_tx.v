@@ -9,6 +9,7 @@ module ick_fab_link_tx #(
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire [                NODE_W-1:0] cfg_node_id,
+    input  wire                              node_active,
     input  wire [             NUM_LINKS-1:0] cfg_link_enable,
     input  wire [             NUM_LINKS-1:0] link_up,
     input  wire [        `ICK_FAB_LANES-1:0] cell_valid,
@@ -66,7 +67,8 @@ module ick_fab_link_tx #(
   // Control message holding registers
   // ===========================================================================
   // Each message type has two entries, so that the registered ready can stay
-  // high while one message per cycle is placed.
+  // high while one message per cycle is placed. While the node is not active
+  // both are kept empty, so a message handed over then is dropped.
   reg [BODY_W-1:0] credit_body;
   reg [BODY_W-1:0] status_body;
 
@@ -106,6 +108,7 @@ module ick_fab_link_tx #(
         fill_next = fill_reg;
         if (hold_pop[control]) fill_next = fill_next - 1'b1;
         if (hold_push[control]) fill_next = fill_next + 1'b1;
+        if (!node_active) fill_next = 2'd0;
       end
 
       always @(posedge clk) begin
@@ -142,6 +145,8 @@ module ick_fab_link_tx #(
   // ===========================================================================
   // Data cell queue
   // ===========================================================================
+  // The entries are written even while the node is not active. The pointers
+  // and the count are cleared then, so those writes are never read.
   reg     [      MSG_W-1:0] queue_reg   [0:QUEUE_DEPTH-1];
   reg     [QUEUE_PTR_W-1:0] head_reg;
   reg     [QUEUE_PTR_W-1:0] tail_reg;
@@ -182,7 +187,7 @@ module ick_fab_link_tx #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !node_active) begin
       head_reg  <= {QUEUE_PTR_W{1'b0}};
       tail_reg  <= {QUEUE_PTR_W{1'b0}};
       count_reg <= {ROOM_W{1'b0}};
@@ -238,7 +243,7 @@ module ick_fab_link_tx #(
   always @* begin
     for (link = 0; link < NUM_LINKS; link = link + 1) begin
       usable[link] = link_up_reg[link] && cfg_link_enable[link];
-      free[link] = usable[link] && (!valid_reg[link] || m_link_ready[link]);
+      free[link] = node_active && usable[link] && (!valid_reg[link] || m_link_ready[link]);
       distance[link] = link[LINK_ID_W-1:0] - pointer_reg;
       if (link[LINK_ID_W-1:0] < pointer_reg) begin
         distance[link] = distance[link] + NUM_LINKS[LINK_ID_W-1:0];
@@ -318,6 +323,8 @@ module ick_fab_link_tx #(
   // ===========================================================================
   // A word waits for ready. A word still not taken once its link is no
   // longer usable (registered link_up low, or the link disabled) is discarded.
+  // A word not taken in the first cycle in which the node is not active is
+  // dropped without a count, like the queued words.
   reg [NUM_LINKS-1:0] sent_reg;
   reg [NUM_LINKS-1:0] discarded_reg;
   reg [   LINK_W-1:0] word_reg      [0:NUM_LINKS-1];
@@ -331,10 +338,10 @@ module ick_fab_link_tx #(
       discarded_reg <= {NUM_LINKS{1'b0}};
     end else begin
       link_up_reg   <= link_up;
-      valid_reg     <= place | (valid_reg & ~m_link_ready & usable);
+      valid_reg     <= place | (valid_reg & ~m_link_ready & usable & {NUM_LINKS{node_active}});
       pointer_reg   <= pointer_next;
       sent_reg      <= valid_reg & m_link_ready;
-      discarded_reg <= valid_reg & ~m_link_ready & ~usable;
+      discarded_reg <= valid_reg & ~m_link_ready & ~usable & {NUM_LINKS{node_active}};
     end
   end
 

@@ -244,6 +244,7 @@ module ick_fab_tx_flow #(
   ) u_status (
       .clk               (clk),
       .rst_n             (rst_n),
+      .node_active       (node_active),
       .cfg_refresh_period(cfg_refresh_period),
       .cfg_status_step   (cfg_status_step),
       .now               (now_reg),

@@ -8,6 +8,7 @@ module ick_fab_tx_flow_status #(
 ) (
     input  wire                                     clk,
     input  wire                                     rst_n,
+    input  wire                                     node_active,
     input  wire [                       TIME_W-1:0] cfg_refresh_period,
     input  wire [                      COUNT_W-1:0] cfg_status_step,
     input  wire [                       TIME_W-1:0] now,
@@ -183,7 +184,7 @@ module ick_fab_tx_flow_status #(
         any_index = flow_index[NODE_W-1:0];
       end
     end
-    pick_valid = output_free && any_found;
+    pick_valid = node_active && output_free && any_found;
     pick = upper_found ? upper_index : any_index;
   end
 
@@ -267,6 +268,7 @@ module ick_fab_tx_flow_status #(
   // ===========================================================================
   // STATUS output register
   // ===========================================================================
+  // A STATUS not yet taken when the node stops being active is withdrawn
   reg [   NODE_W-1:0] output_dest_reg;
   reg [  COUNT_W-1:0] output_number_reg;
   reg [  COUNT_W-1:0] output_sent_reg;
@@ -278,7 +280,8 @@ module ick_fab_tx_flow_status #(
       output_valid_reg <= 1'b0;
       pointer_reg      <= {NODE_W{1'b0}};
     end else begin
-      if (output_free) output_valid_reg <= pick_valid;
+      if (!node_active) output_valid_reg <= 1'b0;
+      else if (output_free) output_valid_reg <= pick_valid;
       if (pick_valid) pointer_reg <= pick + 1'b1;
     end
   end

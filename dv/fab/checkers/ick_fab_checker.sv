@@ -81,8 +81,9 @@ module ick_fab_checker #(
       // simulator samples them at the clock edge like the ports themselves
 
       // link transmit: held until ready, unless the link stopped being usable
+      // or the node stopped being active
       a_link_hold: assert property (@(posedge clk) disable iff (!rst_n)
-          m_link_valid[g] && !m_link_ready[g] && (link_up[g] && cfg_link_enable[g]) && $past(link_up[g] && cfg_link_enable[g]) |=>
+          m_link_valid[g] && !m_link_ready[g] && node_active && (link_up[g] && cfg_link_enable[g]) && $past(link_up[g] && cfg_link_enable[g]) |=>
           m_link_valid[g] && $stable(m_link_word[g*LINK_W +: LINK_W]) || !(link_up[g] && cfg_link_enable[g]) || !$past(link_up[g] && cfg_link_enable[g], 2));
 
       // a link that has not been usable for two cycles gets no new word
@@ -96,6 +97,10 @@ module ick_fab_checker #(
       // a node that is not active originates nothing
       a_link_inactive: assert property (@(posedge clk) disable iff (!rst_n)
           $rose(m_link_valid[g]) |-> node_active || $past(node_active));
+
+      // every word held is dropped once the node stops being active
+      a_link_inactive_empty: assert property (@(posedge clk) disable iff (!rst_n)
+          !$past(node_active) |-> !m_link_valid[g]);
 
       // link receive: the fabric model holds a presented word
       a_in_hold: assert property (@(posedge clk) disable iff (!rst_n)

@@ -168,9 +168,10 @@ module ick_fab_credit_sched_checker #(
   // ===========================================================================
   // CREDIT output
   // ===========================================================================
+  // A CREDIT is withdrawn without ready only when the node stops being active
   a_credit_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      credit_msg_valid && !credit_msg_ready |=> credit_msg_valid && $stable(
+      credit_msg_valid && !credit_msg_ready && node_active |=> credit_msg_valid && $stable(
       credit_msg_dest
   ) && $stable(
       credit_msg_limit
@@ -184,9 +185,8 @@ module ick_fab_credit_sched_checker #(
   else $error("CREDIT changed or withdrawn before ready");
 
   a_credit_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !node_active ##1 (!credit_msg_valid || credit_msg_ready) |=> !credit_msg_valid)
-  else $error("CREDIT chosen while the node is not active");
+  assert property (@(posedge clk) disable iff (!rst_n) !node_active |=> !credit_msg_valid)
+  else $error("CREDIT held or chosen while the node is not active");
 
   a_credit_kind :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,6 +9,7 @@ module ick_fab_link_tx_checker #(
     input logic                          clk,
     input logic                          rst_n,
     input logic [            NODE_W-1:0] cfg_node_id,
+    input logic                          node_active,
     input logic [         NUM_LINKS-1:0] usable,
     input logic [    `ICK_FAB_LANES-1:0] cell_valid,
     input logic [`ICK_FAB_TX_ROOM_W-1:0] cell_room,
@@ -50,14 +51,15 @@ module ick_fab_link_tx_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $countones(cell_valid) <= cell_room)
   else $error("%0d cells presented with room for %0d", $countones(cell_valid), cell_room);
 
+  // A message is withdrawn without ready only when the node stops being active
   assert property (@(posedge clk) disable iff (!rst_n)
-      credit_msg_valid && !credit_msg_ready |=> credit_msg_valid && $stable(
+      credit_msg_valid && !credit_msg_ready && node_active |=> credit_msg_valid && $stable(
       {credit_msg_dest, credit_msg_limit, credit_msg_base, credit_msg_ack, credit_msg_resync}
   ))
   else $error("CREDIT message withdrawn or changed before ready");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      status_msg_valid && !status_msg_ready |=> status_msg_valid && $stable(
+      status_msg_valid && !status_msg_ready && node_active |=> status_msg_valid && $stable(
       {status_msg_dest, status_msg_number, status_msg_sent, status_msg_backlog, status_msg_init}
   ))
   else $error("STATUS message withdrawn or changed before ready");
@@ -113,7 +115,7 @@ module ick_fab_link_tx_checker #(
   generate
     for (link = 0; link < NUM_LINKS; link = link + 1) begin : g_link
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_link_valid[link] && !m_link_ready[link] && usable[link] |=>
+          m_link_valid[link] && !m_link_ready[link] && usable[link] && node_active |=>
           m_link_valid[link] && $stable(
           m_link_word[link*LINK_W+:LINK_W]
       ))
@@ -138,16 +140,30 @@ module ick_fab_link_tx_checker #(
 
       assert property (@(posedge clk) disable iff (!rst_n)
           link_discarded[link] |-> !link_sent[link] && $past(
-          !usable[link]
+          !usable[link] && node_active
       ))
       else $error("link %0d discarded a word while usable", link);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_link_valid[link] && !m_link_ready[link] && !usable[link] |=>
+          m_link_valid[link] && !m_link_ready[link] && !usable[link] && node_active |=>
           link_discarded[link] && !m_link_valid[link])
       else $error("link %0d dropped a word without counting it", link);
     end
   endgenerate
+
+  // ===========================================================================
+  // Node not active
+  // ===========================================================================
+  // Every word held is dropped in the first cycle in which the node is not
+  // active, and nothing is placed while it stays so.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !node_active |-> (place == '0) && (hold_pop == '0) && (data_pops == '0))
+  else $error("word placed while the node is not active");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !node_active |=> (m_link_valid == '0) && (count_reg == '0) && (credit_count == '0) &&
+      (status_count == '0) && (link_discarded == '0))
+  else $error("word held after the node stopped being active");
 
   // ===========================================================================
   // Reset
@@ -167,6 +183,7 @@ bind ick_fab_link_tx ick_fab_link_tx_checker #(
     .clk               (clk),
     .rst_n             (rst_n),
     .cfg_node_id       (cfg_node_id),
+    .node_active       (node_active),
     .usable            (usable),
     .cell_valid        (cell_valid),
     .cell_room         (cell_room),

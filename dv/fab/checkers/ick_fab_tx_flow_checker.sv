@@ -11,6 +11,7 @@ module ick_fab_tx_flow_checker #(
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
+    input logic                                          node_active,
     input logic [                    `ICK_FAB_LANES-1:0] s_tx_valid,
     input logic [                    `ICK_FAB_LANES-1:0] s_tx_ready,
     input logic [             `ICK_FAB_LANES*NODE_W-1:0] s_tx_dest,
@@ -136,11 +137,15 @@ module ick_fab_tx_flow_checker #(
   // ===========================================================================
   // STATUS output
   // ===========================================================================
+  // A STATUS is withdrawn without ready only when the node stops being active
   assert property (@(posedge clk) disable iff (!rst_n)
-      status_msg_valid && !status_msg_ready |=> status_msg_valid && $stable(
+      status_msg_valid && !status_msg_ready && node_active |=> status_msg_valid && $stable(
       {status_msg_dest, status_msg_number, status_msg_sent, status_msg_backlog, status_msg_init}
   ))
   else $error("STATUS withdrawn or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !node_active |=> !status_msg_valid)
+  else $error("STATUS held or chosen while the node is not active");
 
   // ===========================================================================
   // Reset
@@ -159,6 +164,7 @@ bind ick_fab_tx_flow ick_fab_tx_flow_checker #(
 ) u_checker (
     .clk               (clk),
     .rst_n             (rst_n),
+    .node_active       (node_active),
     .s_tx_valid        (s_tx_valid),
     .s_tx_ready        (s_tx_ready),
     .s_tx_dest         (s_tx_dest),
