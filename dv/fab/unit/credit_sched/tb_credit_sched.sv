@@ -253,6 +253,7 @@ module tb_credit_sched;
   int                         count_credit = 0;
   int                         count_flush = 0;
   int                         count_status_down = 0;
+  int                         count_withdrawn = 0;
 
   task automatic model_reset();
     for (int s = 0; s < NUM_NODES; s++) begin
@@ -313,8 +314,12 @@ module tb_credit_sched;
     int s;
     bit fresh;
     fresh = credit_msg_valid && (!message_was_valid || message_taken);
+    // The node leaving the active state at the last edge withdraws a CREDIT
+    // not taken there, and none is chosen at an edge where it is not active
+    if (!active_sampled && credit_msg_valid) fail("CREDIT held while the node is not active");
     if (message_was_valid && !message_taken) begin
-      if (!credit_msg_valid) fail("credit_msg_valid fell without a handshake");
+      if (!credit_msg_valid && !active_sampled) count_withdrawn++;
+      else if (!credit_msg_valid) fail("credit_msg_valid fell without a handshake");
       else if (credit_msg_dest != held_dest || credit_msg_limit != held_limit ||
                credit_msg_base != held_base || credit_msg_ack != held_ack ||
                credit_msg_resync != held_resync)
@@ -1214,6 +1219,25 @@ module tb_credit_sched;
     for (int s = 0; s < 6; s++) if (!rx_flow_up[s]) fail($sformatf("source %0d not UP again", s));
   endtask
 
+  // The node stops being active while CREDITs wait for ready
+  task automatic test_node_drop();
+    active_sources = 6;
+    start_sources(6);
+    ready_percent = 20;
+    run(2000);
+    for (int round = 0; round < 16; round++) begin
+      node_active = 1'b0;
+      run(rand_range(1, 40));
+      node_active = 1'b1;
+      run(rand_range(400, 900));
+    end
+    ready_percent = 100;
+    run(4000);
+    for (int s = 0; s < 6; s++) if (!rx_flow_up[s]) fail($sformatf("source %0d not UP again", s));
+    $display("CREDITs withdrawn as the node stopped being active %0d", count_withdrawn);
+    if (count_withdrawn == 0) fail("no CREDIT was withdrawn");
+  endtask
+
   // Reset in the middle of traffic
   task automatic test_reset_mid();
     longint granted_before[NUM_NODES];
@@ -1448,6 +1472,7 @@ module tb_credit_sched;
       "shares_1248": test_shares();
       "rate_1_0", "rate_1_5": test_rate();
       "peer_disable": test_peer_disable();
+      "node_drop": test_node_drop();
       "reset_mid": test_reset_mid();
       "idle_no_bank": test_idle_no_bank();
       "exact_backlog": test_exact_backlog();

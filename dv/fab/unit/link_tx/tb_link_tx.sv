@@ -33,6 +33,7 @@ module tb_link_tx #(
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b0;
   logic [          NODE_W-1:0] cfg_node_id = '0;
+  logic                        node_active = 1'b1;
   logic [       NUM_LINKS-1:0] cfg_link_enable = '1;
   logic [       NUM_LINKS-1:0] link_up = '1;
   logic [           LANES-1:0] cell_valid = '0;
@@ -72,6 +73,7 @@ module tb_link_tx #(
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_node_id       (cfg_node_id),
+      .node_active       (node_active),
       .cfg_link_enable   (cfg_link_enable),
       .link_up           (link_up),
       .cell_valid        (cell_valid),
@@ -114,6 +116,7 @@ module tb_link_tx #(
   int     enable_percent = 0;
   bit     full_rate = 1'b0;
   int     reset_at = -1;
+  int     drop_rounds = 0;
   int     errors = 0;
 
   // ===========================================================================
@@ -122,7 +125,9 @@ module tb_link_tx #(
   // The model keeps the queue, the holding registers, the output registers
   // and the pointer, and places every cycle's items by the rule: control
   // first, then the two oldest cells, each on the next free usable link in
-  // order from the pointer, which then moves past the last link used.
+  // order from the pointer, which then moves past the last link used. In a
+  // cycle in which the node is not active, a handshake still completes, and
+  // every other word held or handed over is dropped without a count.
   int     cycle = 0;
   word_t  queue_model               [        $];
   word_t  credit_model              [        $];
@@ -143,6 +148,8 @@ module tb_link_tx #(
   longint controls_sent = 0;
   longint full_cycles = 0;
   longint lane_pairs = 0;
+  longint words_dropped = 0;
+  longint old_words_seen = 0;
   int     room_low = QUEUE_DEPTH;
 
   function automatic int rand_range(int low, int high);
@@ -245,6 +252,27 @@ module tb_link_tx #(
     end
   endtask
 
+  // A word of the number held before a renumbering must never appear after it,
+  // whatever the model holds
+  logic [NODE_W-1:0] old_node_id;
+  bit                renumbered = 1'b0;
+
+  task automatic check_source();
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (m_link_valid[link] && renumbered) begin
+        if (m_link_word[link*LINK_W+2+:NODE_W] !== cfg_node_id) begin
+          old_words_seen++;
+          fail($sformatf(
+               "link %0d word from node %0d after the node became %0d",
+               link,
+               m_link_word[link*LINK_W+2+:NODE_W],
+               cfg_node_id
+               ));
+        end
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // One cycle of the model
   // ---------------------------------------------------------------------------
@@ -255,6 +283,25 @@ module tb_link_tx #(
     int    placed_data = 0;
     bit    credit_taken;
     bit    status_taken;
+
+    // Node not active: drop everything held
+    if (!node_active) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        sent_model[link] = valid_model[link] && m_link_ready[link];
+        discarded_model[link] = 1'b0;
+        if (sent_model[link]) words_sent++;
+        else if (valid_model[link]) words_dropped++;
+        valid_model[link]   = 1'b0;
+        link_up_model[link] = link_up[link];
+      end
+      words_dropped += queue_model.size() + credit_model.size() + status_model.size();
+      queue_model.delete();
+      credit_model.delete();
+      status_model.delete();
+      credit_ready_model = 1'b1;
+      status_ready_model = 1'b1;
+      return;
+    end
 
     // Items of this cycle, control first
     if (credit_model.size() > 0) begin
@@ -382,6 +429,7 @@ module tb_link_tx #(
       reset_model();
     end else begin
       check_outputs();
+      check_source();
       if (full_rate) begin
         if (QUEUE_DEPTH - queue_model.size() < room_low)
           room_low = QUEUE_DEPTH - queue_model.size();
@@ -440,6 +488,14 @@ module tb_link_tx #(
         ready_percent  = 40;
         enable_percent = 40;
       end
+      "node_drop": begin
+        cell_percent = 70;
+        credit_percent = 40;
+        status_percent = 40;
+        ready_percent = 60;
+        run_cycles = 300;
+        drop_rounds = 8;
+      end
       "reset_mid": begin
         cell_percent = 70;
         credit_percent = 40;
@@ -470,6 +526,40 @@ module tb_link_tx #(
       end
     end
 
+    // Rounds of stalled links, a drop of the node and a new node number.
+    // Messages and cells are still offered while the node is not active.
+    for (int round = 0; round < drop_rounds; round++) begin
+      int stall;
+      int inactive;
+
+      stall = rand_range(20, 40);
+      inactive = rand_range(1, 30);
+      ready_percent = 0;
+      cell_percent = 90;
+      credit_percent = 70;
+      status_percent = 70;
+      repeat (stall) @(posedge clk);
+      if (m_link_valid != '1 || cell_room != 0 || credit_msg_ready || status_msg_ready) begin
+        fail("link transmit not full before the drop");
+      end
+
+      // Odd rounds let some links take their word in the last cycles
+      if (round % 2 == 1) ready_percent = 50;
+      node_active <= 1'b0;
+      @(posedge clk);
+      ready_percent = 0;
+      repeat (inactive) @(posedge clk);
+      if (m_link_valid != '0) fail("a link word is still valid while the node is not active");
+
+      old_node_id = cfg_node_id;
+      cfg_node_id <= NODE_W'(old_node_id + rand_range(1, NUM_NODES - 1));
+      @(posedge clk);
+      renumbered = 1'b1;
+      node_active <= 1'b1;
+      ready_percent = 80;
+      repeat (rand_range(20, 60)) @(posedge clk);
+    end
+
     // Drain with every link up, enabled and ready
     cell_percent = 0;
     credit_percent = 0;
@@ -490,6 +580,11 @@ module tb_link_tx #(
              controls_sent);
     $display("link words sent %0d, discarded %0d, lane pairs %0d", words_sent, words_discarded,
              lane_pairs);
+    if (drop_rounds > 0) begin
+      $display("words dropped with the node %0d, old words seen %0d", words_dropped,
+               old_words_seen);
+      if (words_dropped == 0) fail("no word was dropped with the node");
+    end
     if (words_sent == 0) fail("no word was sent");
     if ((test_name == "link_down" || test_name == "link_disable") && words_discarded == 0) begin
       fail("no word was discarded");

@@ -233,6 +233,8 @@ module tb_tx_flow #(
   bit                      reason                   [NUM_NODES];
   bit                      status_valid_prev = 1'b0;
   bit                      status_taken_prev = 1'b0;
+  bit                      active_prev = 1'b0;
+  longint                  withdrawn_statuses = 0;
 
   // Sent counts and backlog reports since the last STATUS of each flow, to
   // judge the next STATUS against the counts the last one carried
@@ -839,9 +841,15 @@ module tb_tx_flow #(
 
   task automatic check_status();
     bit fresh = status_msg_valid && (!status_valid_prev || status_taken_prev);
+    // A STATUS not taken is withdrawn when the node stops being active, and
+    // none is offered while it stays inactive
     if (!status_msg_valid && status_valid_prev && !status_taken_prev) begin
-      fail("STATUS withdrawn before ready");
+      if (active_prev) fail("STATUS withdrawn before ready");
+      else withdrawn_statuses++;
+      held_cycle = -1;
     end
+    if (!active_prev && status_msg_valid)
+      fail("STATUS offered after the node stopped being active");
     if (fresh != (pick_expected >= 0)) begin
       fail($sformatf(
            "STATUS %s, expected %s",
@@ -963,6 +971,7 @@ module tb_tx_flow #(
     check_triggers();
     status_valid_prev = status_msg_valid;
     status_taken_prev = status_msg_valid && status_msg_ready;
+    active_prev = node_active;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -983,7 +992,7 @@ module tb_tx_flow #(
       if (state == INIT) eligible[dest] = init_due[dest] || start || refresh_due(dest);
       else eligible[dest] = (state != DOWN) && (status_due[dest] || refresh_due(dest));
     end
-    if (free) begin
+    if (free && node_active) begin
       for (int offset = 0; offset < NUM_NODES && pick_expected < 0; offset++) begin
         int dest = (pick_pointer + offset) % NUM_NODES;
         if (eligible[dest]) pick_expected = dest;
@@ -1290,6 +1299,14 @@ module tb_tx_flow #(
         inactive_per_mille = 2;
         ack_delay_max = 300;
       end
+      // The node stops being active often while STATUS messages wait for ready
+      "node_drop": begin
+        inactive_per_mille = 8;
+        backlog_percent = 70;
+        backlog_max = 40;
+        status_ready_percent = 30;
+        ack_delay_max = 60;
+      end
       // The unit is reset while an ACK is in flight, which then meets a DOWN
       // flow and is ignored
       "stale_ack": begin
@@ -1374,6 +1391,8 @@ module tb_tx_flow #(
     $display("pulses %0d, STATUS %0d (%0d INIT), ACK %0d, RESYNC %0d, CREDIT pairs %0d", pulses,
              statuses, init_statuses, acks, resyncs, credit_pairs);
     $display("CREDITs met by a DOWN flow just after the reset %0d", down_credits);
+    $display("STATUS withdrawn as the node stopped being active %0d", withdrawn_statuses);
+    if (test_name == "node_drop" && withdrawn_statuses == 0) fail("no STATUS was withdrawn");
     $display("STATUS after a trigger: %0d served, at most %0d cycles besides stalls, bound %0d",
              triggers_served, trigger_worst, STATUS_DUE_BOUND);
     if (cells_sent == 0 || pulses == 0 || statuses == 0) fail("no traffic");
