@@ -53,8 +53,12 @@ the table says otherwise.
                                                                  cells presented in a cycle never exceed
                                                                  ``cell_room``, the free entries of the queue at
                                                                  the start of that cycle.
-   ``status_msg_*``       tx_flow, link_tx       valid/ready     One STATUS. Valid and fields held until ready.
-   ``credit_msg_*``       credit_sched, link_tx  valid/ready     One CREDIT. Valid and fields held until ready.
+   ``status_msg_*``       tx_flow, link_tx       valid/ready     One STATUS. Valid and fields held until ready,
+                                                                 or withdrawn after a cycle with ``node_active``
+                                                                 low.
+   ``credit_msg_*``       credit_sched, link_tx  valid/ready     One CREDIT. Valid and fields held until ready,
+                                                                 or withdrawn after a cycle with ``node_active``
+                                                                 low.
    ``arrival_*``          link_rx, reorder       valid, ready    Up to two DATA cells. ``arrival_ready`` is one
                                                                  register for both lanes, and lane ``l`` transfers
                                                                  in a cycle with ``arrival_valid[l]`` and
@@ -282,6 +286,11 @@ cleared when the flow is DOWN. The register holds the message until
 ``status_msg_ready``, so a STATUS reaches link transmit one cycle after its
 pick at the earliest.
 
+No flow is picked in a cycle in which ``node_active`` is low, and the output
+register is emptied at the end of that cycle. The flows still hold their
+states in the first such cycle and go DOWN only at its end, so the pick must
+be stopped by ``node_active`` itself.
+
 3.7 Link transmit
 -----------------
 
@@ -310,6 +319,16 @@ of the cycle. ``link_sent`` and ``link_discarded`` are registered pulses one
 cycle after the handshake or the discard. Every word carries ``cfg_node_id``
 as its source, taken when the word is placed.
 
+In a cycle in which ``node_active`` is low no link is free, so nothing is
+placed, and at the end of the cycle every output register, both holding
+register pairs and the queue pointers and count are cleared without a
+``link_sent`` or ``link_discarded`` pulse. A handshake in that cycle still
+completes. The holding registers' ready is high while the node is not
+active, so a message or cell handed over then is taken and dropped. The
+queue entries are written as usual, because the cleared count hides them,
+which keeps ``node_active`` off the path from the lane policing into the
+queue.
+
 3.8 Unit tests
 --------------
 
@@ -331,6 +350,8 @@ below.
                                                   every cycle, ``cell_room`` never below 6
                                 link_down,        Links going down or being disabled with words held
                                 link_disable
+                                node_drop         The node stopping being active with the links stalled
+                                                  and every register full, then a new node number
                                 reset_mid         Reset in mid-traffic
    ``dv/fab/unit/tx_flow``      smoke, random     Flows started by a peer model, CREDITs, RESYNCs, peer
                                                   disables, an upstream that spends its pulses
@@ -342,6 +363,8 @@ below.
                                 status            Backlog reports with STATUS steps of 0, 1 and 8
                                 restart           RESYNC, peer disable and node inactive, short quiet
                                                   times
+                                node_drop         The node stopping being active often while STATUS
+                                                  messages wait for ready
                                 stale_ack         Reset while an ACK is in flight, which then meets a
                                                   DOWN flow and is ignored
                                 reset_mid         Reset in mid-traffic, with the node inactive or left
@@ -575,6 +598,11 @@ whichever vector is used. ``FREED`` of every source is formed from its
 after the 32-way mux left too little of the cycle. Flushes wanted by a peer
 disable are served lowest source first in the cycles that the STATUS stage
 leaves free.
+
+The register is loaded only while both ``node_active`` and its registered
+copy are high, and it is emptied at the end of a cycle in which
+``node_active`` is low. The registered copy alone would let a CREDIT be
+chosen in the first cycle in which the node is not active.
 
 5.5 Synthesis
 -------------

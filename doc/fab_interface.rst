@@ -119,6 +119,21 @@ INIT sent just before a reset can reach the restarted sender, which would then
 take up the old flow's counts while the receiver still holds the old flow's
 status number (section 14).
 
+When the node stops being active, link transmit drops every word it holds,
+queued or in a link register, without counting it, as at a core reset. A
+word in a link register can still be taken in the first cycle in which the
+node is not active, and is then counted in ``LINK_SENT``. ``m_link_valid``
+falls in the next cycle, and no word is placed until the node is active
+again. A word dropped in this way is not counted in ``LINK_DISCARDED``, even
+when its link stops being usable in the same cycle. The CREDIT and the
+STATUS that have been chosen but not yet taken by link transmit are dropped
+with it, and so are the data cells taken on the transmit lanes in the last
+cycle in which the node was active. Such a cell is sent by the rules of
+section 7.1 and counted in ``TX_SENT``, and its sequence number never
+reaches the destination, as for a cell lost on a link. Because the source of
+a word is the ``NODE_ID`` of the cycle in which the word is placed, no word
+held before a renumbering (section 11.3) leaves with the new number.
+
 4. Ports
 ========
 
@@ -212,7 +227,8 @@ destination in STATUS messages (section 7.3).
 
 Each link has one output register. ``m_link_valid`` rises with a word and
 stays high, with the word unchanged, until the cycle in which
-``m_link_ready`` is high, or until the link goes down. A link is usable while
+``m_link_ready`` is high, until the link goes down, or until the node stops
+being active (section 3.4). A link is usable while
 ``link_up`` is high and its bit of ``LINK_ENABLE`` is set. ``link_up`` is
 registered on entry, so a change takes effect one cycle after it reaches the
 port. When a link stops being usable while its register holds a word, the
