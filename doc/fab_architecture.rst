@@ -599,10 +599,12 @@ after the 32-way mux left too little of the cycle. Flushes wanted by a peer
 disable are served lowest source first in the cycles that the STATUS stage
 leaves free.
 
-The register is loaded only while both ``node_active`` and its registered
-copy are high, and it is emptied at the end of a cycle in which
-``node_active`` is low. The registered copy alone would let a CREDIT be
-chosen in the first cycle in which the node is not active.
+The register is emptied at the end of every cycle in which ``node_active``
+is low. The choice waits for the registered copy, so a CREDIT can still be
+chosen in the first such cycle. It is then dropped at once, and its source's
+request is cleared as if it had been sent, which the flow going DOWN in the
+next cycle would do anyway. A RESYNC dropped in this way still starts its
+hold.
 
 5.5 Synthesis
 -------------

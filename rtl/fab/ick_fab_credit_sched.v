@@ -337,8 +337,7 @@ module ick_fab_credit_sched #(
   wire [NUM_NODES-1:0] message_request = ack_any ? ack_reg : resync_any ? resync_ready : mark_reg;
   wire message_found;
   wire [NODE_W-1:0] message_src;
-  wire message_load = active_reg && node_active && message_found &&
-      (!credit_valid_reg || credit_msg_ready);
+  wire message_load = active_reg && message_found && (!credit_valid_reg || credit_msg_ready);
   wire message_resync = !ack_any && resync_any;
 
   // FREED of every source is formed beside the pick, so that only a mux
@@ -364,7 +363,8 @@ module ick_fab_credit_sched #(
       credit_valid_reg    <= 1'b0;
       message_pointer_reg <= {NODE_W{1'b0}};
     end else begin
-      // The node leaving the active state withdraws a CREDIT not yet taken
+      // Emptied while the node is not active. A CREDIT chosen in the first such
+      // cycle, by the registered copy, is dropped with its request cleared.
       if (!node_active) begin
         credit_valid_reg <= 1'b0;
       end else if (message_load) begin
