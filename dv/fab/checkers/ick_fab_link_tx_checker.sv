@@ -163,7 +163,7 @@ module ick_fab_link_tx_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !node_active |=> (m_link_valid == '0) && (count_reg == '0) && (credit_count == '0) &&
       (status_count == '0) && (link_discarded == '0))
-  else $error("word held after the node stopped being active");
+  else $error("word held or counted after the node stopped being active");
 
   // ===========================================================================
   // Reset

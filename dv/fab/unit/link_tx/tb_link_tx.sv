@@ -543,11 +543,21 @@ module tb_link_tx #(
         fail("link transmit not full before the drop");
       end
 
-      // Odd rounds let some links take their word in the last cycles
+      // Odd rounds let some links take their word in the last cycles. Every
+      // fourth round disables one link in the cycle of the drop, and the
+      // round after it takes one link down a cycle earlier, so that the link
+      // is not usable in that cycle either way.
       if (round % 2 == 1) ready_percent = 50;
+      if (round % 4 == 3) begin
+        link_up[rand_range(0, NUM_LINKS-1)] <= 1'b0;
+        @(posedge clk);
+      end
+      if (round % 4 == 2) cfg_link_enable[rand_range(0, NUM_LINKS-1)] <= 1'b0;
       node_active <= 1'b0;
       @(posedge clk);
       ready_percent = 0;
+      link_up <= '1;
+      cfg_link_enable <= '1;
       repeat (inactive) @(posedge clk);
       if (m_link_valid != '0) fail("a link word is still valid while the node is not active");
 
