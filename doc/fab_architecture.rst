@@ -351,7 +351,8 @@ below.
                                 link_down,        Links going down or being disabled with words held
                                 link_disable
                                 node_drop         The node stopping being active with the links stalled
-                                                  and every register full, then a new node number
+                                                  and every register full, a link going down or being
+                                                  disabled in the same cycle, then a new node number
                                 reset_mid         Reset in mid-traffic
    ``dv/fab/unit/tx_flow``      smoke, random     Flows started by a peer model, CREDITs, RESYNCs, peer
                                                   disables, an upstream that spends its pulses
