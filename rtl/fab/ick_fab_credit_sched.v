@@ -363,7 +363,11 @@ module ick_fab_credit_sched #(
       credit_valid_reg    <= 1'b0;
       message_pointer_reg <= {NODE_W{1'b0}};
     end else begin
-      if (message_load) begin
+      // Emptied while the node is not active. A CREDIT chosen in the first such
+      // cycle, by the registered copy, is dropped with its request cleared.
+      if (!node_active) begin
+        credit_valid_reg <= 1'b0;
+      end else if (message_load) begin
         credit_valid_reg    <= 1'b1;
         message_pointer_reg <= message_src + 1'b1;
       end else if (credit_msg_ready) begin
