@@ -11,16 +11,17 @@ with a concrete case. A second reading added cases C1 to C4. Every finding
 from R1 to C4 was fixed in the plan or the specification before the RTL of
 its unit was written.
 
-Cases C5 to C13 and V1 to V6 come from a reading of the finished RTL,
+Cases C5 to C16 and V1 to V7 come from a reading of the finished RTL,
 testbench and documents, and from the layout, the whole-block proof and
 top-level runs at other sizes. C5 changed the specification's headroom
 figures and the testbench, C6 the reset distribution in the RTL and the
 constraints, C7 and C12 the admission of lossy packets at a busy enqueue
 lane, C8 the RAM wrapper and the layout settings, C9 the queue number of the
-egress removals, C10 and C13 the size rules, and C11 the class pointer of
-the egress scheduler. Rows V1 to V6 are gaps in verification and changed no
-RTL. The table gives the failing
-case, its severity, the fix and the test or run that covers it.
+egress removals, C10 and C13 the size rules, C11 the class pointer of the
+egress scheduler, C14 its refill, C15 the APB slave that both blocks share,
+and C16 the constraints of both blocks. Rows V1 to V7 are gaps in
+verification and changed no RTL. The table gives the failing case, its
+severity, the fix and the test or run that covers it.
 
 .. table:: Review findings
 
@@ -165,6 +166,27 @@ case, its severity, the fix and the test or run that covers it.
                    classes only, so the numbering of queues and    at run time. Runs at 2x1, 4x2, 2x8, 8x4 and     small_numbering,
                    groups at one class, and C11, were seen by      16x4 check random traffic, reconfiguration and  small_deficit
                    the whole-block proof alone.                    drains against the model.
+   C14   major     A queue's ``SCHED`` quantum is 0. It is never    A quantum of 0 is used as 1 in the refill.      sched_zero_quantum
+                   eligible, because its deficit never rises
+                   above zero, and strict priority keeps choosing
+                   its level, so the port's other levels starve
+                   and no cell of the port leaves.
+   C15   major     A transfer starts and ``presetn`` falls at the  The request payload has no reset and changes    apb_reset_after_req in both
+                   next ``pclk`` edge. The slave clears ``req``    only when a transfer starts. A bound checker    register unit testbenches
+                   and the request payload together, while the     fails any other change.
+                   core may still be sampling the payload, so
+                   with a ``pclk`` near the core clock the core
+                   can perform a write of other data or to
+                   another register.
+   C16   minor     The APB domain was timed at 100 MHz, although   ``pclk`` is timed at 2,500 ps with the port     make synth, make pnr
+                   section 3.1 allows the core clock, and the      budgets scaled to it, and every crossing path
+                   crossing paths were not timed at all.           has a maximum delay of one period of its
+                                                                   destination clock.
+   V7    minor     ``a_deq_progress`` fired where the block was    The property counts the cycles in which the     progress_clipped_credit,
+                   right: a credit clipped at a ``CREDIT_LIMIT``   port's credit counter is not zero, and applies  progress_low_quantum,
+                   of 0 started its count, and at quanta below     only while every quantum of the port is at      progress_full_quantum,
+                   ``MAX_PKT_CELLS`` a deficit takes several       least ``MAX_PKT_CELLS``. Section 10.3 states    make formal (ick_core)
+                   refills to recover.                             the bound so.
    P1    critical  A restarts while cells of its flow wait in      A cell leaves the window, and ``FREED`` rises,  fab_restart_stalled_consumer
                    B's receive-lane queue behind a stalled         when it is chosen for a lane. The ACK waits
                    consumer, or are chosen between the INIT and    until the restart has emptied the window and
@@ -185,8 +207,9 @@ steering of R2 in the free-cell manager's suite).
 
 The plan of the cell-fabric interface was read against the requirements
 before any design work, and rows F1 to F5 come from that reading. Row M1 comes
-from the message model of the flow protocol, and row P1 from reading the
-unit interfaces against the restart rule. Every fix is in the Interface
+from the message model of the flow protocol, row P1 from reading the
+unit interfaces against the restart rule, and row P2 from a top-level run
+that disabled the node with its links stalled. Every fix is in the Interface
 Specification. The table gives the failing case, its severity, the fix and the
 test or run that covers it.
 
@@ -235,6 +258,12 @@ test or run that covers it.
                    ACK's BASE is too. A's new cells numbered
                    below the head are dropped as STALE and never
                    counted LOST.
+   P2    critical  Links are stalled with words held in link       When the node stops being active, link          fab_disable_held,
+                   transmit, and the node is disabled. The held    transmit drops every word it holds, as at a     fab_disable_renumber,
+                   CREDIT, STATUS and data words are placed once   core reset, and the CREDIT and STATUS output    node_drop in the link
+                   the links free up, after the quiet time has     registers of the credit scheduler and the       transmit, transmit flow and
+                   begun, and after a renumbering they leave with  transmit flows are emptied. No STATUS is        credit scheduler unit
+                   the new ``NODE_ID``.                            chosen while the node is not active.            testbenches
    ====  ========  ==============================================  ==============================================  ============================
 
 The names in the last column are tests of the fabric testbench unless a make
