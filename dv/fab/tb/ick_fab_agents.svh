@@ -194,6 +194,11 @@ class fab_port;
   longint            active_from;
   longint            hold_from;
   longint            hold_until;
+  longint            stop_from;
+  longint            stop_until;
+  longint            stopped_at;
+  longint            inactive_from;
+  longint            inactive_until;
 
   function new(virtual ick_fab_if vif, string name, fab_cfg cfg, fab_fabric fabric,
                fab_scoreboard sb, int end_id);
@@ -217,6 +222,11 @@ class fab_port;
     active_from  = -1;
     hold_from    = 0;
     hold_until   = 0;
+    stop_from    = -1;
+    stop_until   = -1;
+    stopped_at   = -1;
+    inactive_from  = -1;
+    inactive_until = -1;
     foreach (out_shown[l]) out_shown[l] = 0;
     foreach (link_up[l]) begin
       link_up[l]    = 1;
@@ -253,6 +263,23 @@ class fab_port;
 
   function bit in_held();
     return now >= hold_from && now < hold_until;
+  endfunction
+
+  // The node can stop being active at any cycle from the start of the write
+  // that disables it to two cycles after its end, and its link registers are
+  // empty from the cycle after that, or from the first fall of m_dest_up if
+  // that comes first. It is surely not active from then until the quiet time
+  // after the start of the write that enables it again.
+  function bit stopping();
+    return stop_from >= 0 && now >= stop_from && now <= stop_until;
+  endfunction
+
+  function bit surely_inactive();
+    return inactive_from >= 0 && now >= inactive_from && now < inactive_until;
+  endfunction
+
+  function bit link_usable(int l);
+    return link_up[l] && vif.link_up[l] && cfg.link_enable[l];
   endfunction
 
   function int backlog_of(int d);

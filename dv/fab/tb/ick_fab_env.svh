@@ -103,10 +103,20 @@ function void fab_port::drive();
   end
 endfunction
 
+// A word withdrawn from a usable link was held when the node stopped being
+// active. Every such word goes in the same cycle, and none is counted.
 function void fab_port::discarded(int l, word_t w);
   msg_t m = decode(w);
-  if (link_up[l] && vif.link_up[l] && cfg.link_enable[l])
-    fail(name, $sformatf("link %0d: word withdrawn while the link was usable", l));
+  if (link_usable(l) && stopping()) begin
+    if (stopped_at >= 0 && stopped_at != now)
+      fail(name, $sformatf("link %0d: word withdrawn at %0d, the other held words at %0d: %s", l, now, stopped_at,
+                           msg_text(m)));
+    stopped_at = now;
+    model.word_withdrawn(l, m);
+    return;
+  end
+  if (link_usable(l))
+    fail(name, $sformatf("link %0d: word withdrawn while the link was usable: %s", l, msg_text(m)));
   model.count(C_LINK_DISCARDED, l);
   if (m.kind == T_DATA) begin
     model.word_out_discarded(l, m, out_since[l]);
@@ -186,6 +196,10 @@ class fab_env;
               ports[i].discarded(l, ports[i].out_last[l]);
             if (ports[i].vif.out_valid[l] !== 1'b1) ports[i].out_shown[l] = 0;
             else if (!ports[i].out_shown[l] || ports[i].vif.out_word[l] != ports[i].out_last[l]) begin
+              if (ports[i].out_shown[l] && ports[i].link_usable(l))
+                fail(ports[i].name, $sformatf("link %0d: %s replaced without a handshake by %s", l,
+                                              msg_text(decode(ports[i].out_last[l])),
+                                              msg_text(decode(ports[i].vif.out_word[l]))));
               ports[i].out_since[l] = now;
               ports[i].out_shown[l] = 1;
               ports[i].out_last[l]  = ports[i].vif.out_word[l];
@@ -250,7 +264,9 @@ class fab_env;
     sb.flush_node(p.cfg.node_id);
     models[i].reset();
     p.clear_upstream();
-    p.active_from = -1;
+    p.active_from   = -1;
+    p.stop_from     = -1;
+    p.inactive_from = -1;
     cycles(n);
     models[i].reset();
     p.vif.rst_n <= 1;
@@ -287,17 +303,52 @@ class fab_env;
     p.active_from = now + p.cfg.quiet + 4;
     p.hold_from   = p.apb.started_at + p.cfg.quiet - 8;
     p.hold_until  = p.active_from;
+    if (p.inactive_from >= 0) p.inactive_until = p.apb.started_at + p.cfg.quiet;
   endtask
 
+  // The block drops every word it holds for its links. Its receiver flows go
+  // down with their windows, while the peers deliver what it sent before.
   task disable_dut(int i);
     fab_port p = ports[i];
     hold_links(i);
+    models[i].stop_pending = 1;
+    p.stopped_at    = -1;
+    p.inactive_from = -1;
+    p.stop_from     = now;
+    p.stop_until    = 64'sd1 << 62;
     p.apb.write(R_NODE_CONTROL, 0);
+    p.stop_until = now + 2;
+    if (p.inactive_from < 0 || p.inactive_from > now + 3) p.inactive_from = now + 3;
+    p.inactive_until = 64'sd1 << 62;
     cycles(3);
     p.active_from = -1;
-    sb.flush_node(p.cfg.node_id);
-    for (int s = 0; s < NN; s++) models[i].rx_flow_down(s);
+    models[i].node_stopped();
+    p.stop_from = -1;
+    for (int s = 0; s < NN; s++) begin
+      sb.flush(s, p.cfg.node_id);
+      models[i].rx_flow_down(s);
+    end
     p.hold_until = now;
+  endtask
+
+  // A disabled block takes another number. Words still on their way to the
+  // old one are dropped by it or lost, and the peers take up the new one.
+  task renumber_dut(int i, int id);
+    fab_port p = ports[i];
+    int old = p.cfg.node_id;
+    p.apb.write(R_NODE_ID, id);
+    fabric.detach_node(old);
+    fabric.attach(id, p.end_id);
+    for (int s = 0; s < NN; s++) sb.flush(s, old);
+    models[i].renumber(id);
+    p.cfg.node_id = id;
+    p.traffic.mode[id] = U_OFF;
+    p.queued[id]       = 0;
+    foreach (peers[k]) begin
+      peers[k].traffic.mode[old] = U_OFF;
+      peers[k].queued[old]       = 0;
+      peers[k].cfg.peer_enable[id] = 1;
+    end
   endtask
 
   // No link word is offered to a block from here until hold_until is set,
@@ -580,6 +631,8 @@ class fab_env;
     $display("cells sent %0d delivered %0d, fabric lost %0d (errors %0d), control lost %0d repeated %0d",
              sb.total_sent(), sb.total_delivered(), fabric.data_lost, fabric.data_errors, fabric.ctrl_lost,
              fabric.ctrl_repeated);
+    $display("words late %0d, with no node %0d, lost at a link down %0d", fabric.words_late,
+             fabric.words_unroutable, fabric.link_down_lost);
     foreach (models[i]) begin
       $display("%s: tx latency max %0d, in-order rx latency max %0d over %0d cells, STATUS %0d, CREDIT %0d",
                models[i].name, models[i].max_tx_latency, models[i].max_rx_latency, models[i].rx_latency_cells,

@@ -13,6 +13,7 @@ typedef struct {
   bit       seen;
   bit       was_up;
   bit       up_through;
+  bit       withdrawn;
 } tx_wait_t;
 
 typedef struct {
@@ -74,6 +75,13 @@ class fab_model;
   bit            st_last_valid [NN];
   longint        st_spare_at [NN];
   longint        zero_cross_at [NN];
+  bit            status_gap  [NN];
+
+  // words link transmit held when the node stopped being active
+  bit            stop_pending;
+  bit            held_cell   [bit [31:0]];
+  longint        held_words;
+  longint        held_cells;
 
   // receiver side, per source
   bit            rx_up       [NN];
@@ -135,6 +143,8 @@ class fab_model;
     check_status_step = 0;
     reset();
     foreach (words_out[i]) words_out[i] = 0;
+    held_words  = 0;
+    held_cells  = 0;
     credit_msgs = 0;
     status_msgs = 0;
   endfunction
@@ -168,6 +178,7 @@ class fab_model;
       st_last_valid[n] = 0;
       st_spare_at[n]   = -(64'sd1 << 40);
       zero_cross_at[n] = -(64'sd1 << 40);
+      status_gap[n]    = 0;
       rx_up[n]        = 0;
       rx_head[n]      = 0;
       rx_limit[n]     = 0;
@@ -179,6 +190,8 @@ class fab_model;
     end
     arrived_at.delete();
     in_order.delete();
+    stop_pending = 0;
+    held_cell.delete();
     foreach (stored[s]) begin
       stored[s].delete();
       stored_at[s].delete();
@@ -265,6 +278,7 @@ class fab_model;
     w.seen      = 0;
     w.was_up    = up_now || up_before;
     w.up_through = up_now && up_before;
+    w.withdrawn  = 0;
     if (now == last_taken_at && last_taken_dest == d) hit("two_cells_one_destination");
     last_taken_at   = now;
     last_taken_dest = d;
@@ -279,6 +293,8 @@ class fab_model;
   // A cell not seen on a link by then was dropped, for NO_CREDIT when the
   // flow had no credit left and for FLOW_DOWN otherwise.
   function void tx_expire();
+    // while the node may be stopping, a cell not yet on a link may be held
+    if (stop_pending) return;
     foreach (tx_wait[d])
       while (tx_wait[d].size() > 0 && !tx_wait[d][0].seen && now - tx_wait[d][0].taken_at > expire_after) begin
         tx_wait_t w = tx_wait[d].pop_front();
@@ -316,6 +332,11 @@ class fab_model;
         k = i;
         break;
       end
+    if (k < 0 && held_cell.exists(m.data)) begin
+      fail(name, $sformatf("DATA on link %0d was held when the node stopped being active and must have been dropped: %s",
+                           l, msg_text(m)));
+      return;
+    end
     if (k < 0) begin
       fail(name, $sformatf("DATA on link %0d not taken on a transmit lane: %s", l, msg_text(m)));
       return;
@@ -338,6 +359,75 @@ class fab_model;
     if (latency > max_tx_latency) max_tx_latency = latency;
     if (check_tx_latency && latency > 4)
       fail(name, $sformatf("DATA to %0d seq %0d on a link %0d cycles after its handshake", d, m.seq, latency));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // The node stops being active
+  // ---------------------------------------------------------------------------
+  // A word withdrawn from a link register as the node stopped being active.
+  // A DATA word there had its number, so its cell was sent.
+  function void word_withdrawn(int l, msg_t m);
+    int d = m.dst;
+    int k = -1;
+    held_words++;
+    hit("word_dropped_at_stop");
+    if (m.kind != T_DATA) return;
+    for (int i = 0; i < tx_wait[d].size(); i++)
+      if (!tx_wait[d][i].seen && tx_wait[d][i].item.data == m.data) k = i;
+    if (k < 0) begin
+      fail(name, $sformatf("DATA withdrawn from link %0d not taken on a transmit lane: %s", l, msg_text(m)));
+      return;
+    end
+    tx_wait[d][k].withdrawn = 1;
+    tx_wait[d][k].seq       = m.seq;
+  endfunction
+
+  // Every cell taken on a lane and not yet on a link is dropped. One taken
+  // with a credit more than two cycles before its flow went down was counted
+  // as sent and numbered, in lane order after the cells already placed. For
+  // one taken closer to the fall of m_dest_up, sent and FLOW_DOWN stay open.
+  function void node_stopped();
+    stop_pending = 0;
+    foreach (tx_wait[d]) begin
+      int     next = tx_next[d];
+      longint down = (tx_state[d] == S_UP) ? now : tx_down_at[d];
+      for (int i = 0; i < tx_wait[d].size(); i++) begin
+        tx_wait_t w = tx_wait[d][i];
+        msg_t     m;
+        bit       numbered;
+        if (w.seen) begin
+          next = add16(w.seq, 1);
+          continue;
+        end
+        numbered = w.withdrawn || (w.must_send && down - w.taken_at >= 3);
+        m        = msg_blank(T_DATA, cfg.node_id, d);
+        m.seq    = w.withdrawn ? w.seq : next;
+        m.eop    = w.item.eop;
+        m.data   = w.item.data;
+        next     = add16(m.seq, 1);
+        if (numbered) count(C_TX_SENT, d);
+        else begin
+          hit("held_cell_outcome_open");
+          count(C_TX_FLOW_DOWN, d, 0);
+          if (!w.item.credit) count(C_TX_NO_CREDIT, d, 0);
+        end
+        held_cell[m.data] = 1;
+        held_cells++;
+        sb.held_dropped_cell(m, numbered);
+      end
+      tx_wait[d].delete();
+      tx_next[d]    = next;
+      status_gap[d] = 1;
+      st_ahead[d].delete();
+    end
+  endfunction
+
+  // The LOST counts of the scoreboard go on under the new number
+  function void renumber(int id);
+    foreach (lost_base[s]) begin
+      lost_base[s]  = sb.lost[s][id] - (sb.lost[s][cfg.node_id] - lost_base[s]);
+      maybe_base[s] = sb.lost_maybe[s][id] - (sb.lost_maybe[s][cfg.node_id] - maybe_base[s]);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -413,6 +503,17 @@ class fab_model;
   // after a later one, so a number ahead of the next is kept until the gap
   // fills, which must happen within a short time.
   function void status_number(int d, int number);
+    // STATUS words dropped at a stop used up their numbers
+    if (status_gap[d]) begin
+      if (st_seen[d] && !newer(number, st_number[d]))
+        fail(name, $sformatf("STATUS to %0d after the node stopped being active: number %0d, last %0d", d, number,
+                             st_number[d]));
+      status_gap[d] = 0;
+      st_seen[d]    = 1;
+      st_number[d]  = number;
+      st_ahead[d].delete();
+      return;
+    end
     if (!st_seen[d]) begin
       if (number > 1) fail(name, $sformatf("first STATUS to %0d numbered %0d", d, number));
       st_seen[d]   = 1;
@@ -848,8 +949,13 @@ function void fab_port::sample();
       model.tx_taken(lane_cell[l], up[lane_cell[l].dest], dest_up_prev[lane_cell[l].dest]);
     end
 
-  // credits and destination up
+  // credits and destination up; every flow goes down when the node stops
+  // being active, so the first fall during a disable marks the stop
   for (int d = 0; d < NN; d++) begin
+    if (stopping() && dest_up_prev[d] && !up[d] && (inactive_from < 0 || inactive_from > now)) begin
+      inactive_from  = now;
+      inactive_until = 64'sd1 << 62;
+    end
     if (up[d] != dest_up_prev[d]) begin
       model.dest_up_change(d, up[d]);
       if (!up[d]) credits[d] = 0;
@@ -863,6 +969,9 @@ function void fab_port::sample();
   dest_up_prev = up;
 
   // link transmit
+  for (int l = 0; l < num_links; l++)
+    if (vif.out_valid[l] && surely_inactive() && (out_since[l] == now || now == inactive_from))
+      fail(name, $sformatf("link %0d: word while the node is not active: %s", l, msg_text(decode(vif.out_word[l]))));
   for (int l = 0; l < num_links; l++)
     if (vif.out_valid[l] && vif.out_ready[l]) begin
       model.word_out(l, vif.out_word[l], out_since[l]);

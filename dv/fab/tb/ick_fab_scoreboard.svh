@@ -18,18 +18,21 @@ typedef struct {
 // -----------------------------------------------------------------------------
 // Every DATA word that leaves a sender on a link is entered in its flow in
 // sequence order. A delivered cell must be the flow's oldest entry, or every
-// older entry must have been lost by the fabric (or dropped by a restart of
-// the flow), so cells arrive in order and once, and a cell is missing only
-// when the fabric lost it.
+// older entry must have been lost by the fabric, dropped by its sender when
+// the sending node stopped being active, or dropped by a restart of the
+// flow. Cells therefore arrive in order and once, and a cell is missing only
+// when the fabric lost it or its sender dropped it.
 class fab_scoreboard;
   sb_entry_t pending   [NN][NN][$];
   bit        lost_set  [bit [31:0]];
   bit        arrived   [bit [31:0]];
+  bit        held_drop [bit [31:0]];
   longint    sent      [NN][NN];
   longint    delivered [NN][NN];
   longint    lost      [NN][NN];
   longint    lost_maybe [NN][NN];
   longint    flushed   [NN][NN];
+  longint    held_dropped [NN][NN];
   longint    fabric_lost_count;
   longint    last_delivery;
   bit        quiet_mode;
@@ -41,6 +44,7 @@ class fab_scoreboard;
       lost[s][d]      = 0;
       lost_maybe[s][d] = 0;
       flushed[s][d]   = 0;
+      held_dropped[s][d] = 0;
     end
     fabric_lost_count = 0;
     last_delivery     = 0;
@@ -70,6 +74,18 @@ class fab_scoreboard;
     fabric_lost_count++;
   endfunction
 
+  // A cell that link transmit held when its node stopped being active. It
+  // used up its number, so the receiver skips it or a restart passes over it.
+  // A cell whose number is in doubt may not have been sent at all, so it is
+  // taken as already dropped by a restart.
+  function void held_dropped_cell(msg_t m, bit numbered);
+    add(m);
+    lost_set[m.data]  = 1;
+    held_drop[m.data] = 1;
+    held_dropped[m.src][m.dst]++;
+    if (!numbered) excuse(m.data);
+  endfunction
+
   function void fabric_delivered(bit [31:0] data);
     arrived[data] = 1;
   endfunction
@@ -97,6 +113,9 @@ class fab_scoreboard;
   function int deliver(int src, int dst, bit [31:0] data, bit eop, string where);
     int k = -1;
     last_delivery = now;
+    if (held_drop.exists(data))
+      fail(where, $sformatf("cell %08h from %0d delivered, but its sender held it when its node stopped being active",
+                            data, src));
     for (int i = 0; i < pending[src][dst].size(); i++)
       if (pending[src][dst][i].data == data) begin
         k = i;
@@ -112,9 +131,11 @@ class fab_scoreboard;
         // skipped before the restart, or flushed by it
         lost_maybe[src][dst]++;
         lost_set.delete(e.data);
+        held_drop.delete(e.data);
       end else if (lost_set.exists(e.data)) begin
         lost[src][dst]++;
         lost_set.delete(e.data);
+        held_drop.delete(e.data);
       end else if (e.flushable) begin
         flushed[src][dst]++;
       end else begin
@@ -131,6 +152,7 @@ class fab_scoreboard;
         fail(where, $sformatf("flow %0d->%0d seq %0d: end of packet %0d, sent %0d", src, dst, e.seq, eop, e.eop));
       arrived.delete(e.data);
       lost_set.delete(e.data);
+      held_drop.delete(e.data);
       delivered[src][dst]++;
       return e.seq;
     end

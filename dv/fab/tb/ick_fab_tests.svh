@@ -159,6 +159,9 @@ class fab_tests;
       "fab_register_map":         t_register_map();
       "fab_header_errors":        t_header_errors();
       "fab_status_step":          t_status_step();
+      "fab_disable_held":         t_disable_held();
+      "fab_disable_renumber":     t_disable_renumber();
+      "fab_disable_in_traffic":   t_disable_in_traffic();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     env.summary();
@@ -1284,5 +1287,122 @@ class fab_tests;
     env.cycles(200);
     finish();
     for (int l = 0; l < num_links; l++) env.check_counter(0, C_LINK_HEADER_ERROR, l, 3);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Node disabled with words held for its links
+  // ---------------------------------------------------------------------------
+  // Every other number is enabled, but only the first half has a node, so
+  // the block keeps sending INITs that nobody answers.
+  task start_half_silent();
+    bit [31:0] every = (num_nodes == 32) ? 32'hffffffff : (32'h1 << num_nodes) - 1;
+    start(num_nodes / 2 - 1);
+    env.set_peer_enable(0, every);
+    traffic_to_dut(U_BERNOULLI, 0.1);
+    traffic_from_dut(U_BERNOULLI, 0.1);
+  endtask
+
+  // All four links are held not ready for 150 cycles, so words wait in link
+  // transmit, and the node is disabled. The links are freed 100 cycles after
+  // the write, with the node renumbered first when a number is given.
+  task hold_and_disable(int number = -1);
+    longint t0;
+    bit     latency = model.check_tx_latency;
+    int     expire  = model.expire_after;
+    dut.p_link_ready       = 0.0;
+    model.check_tx_latency = 0;
+    model.expire_after     = 1 << 20;
+    // the disable holds the received words for 8 cycles before its write
+    env.cycles(150 - 8);
+    env.disable_dut(0);
+    t0 = now;
+    if (number >= 0) begin
+      env.renumber_dut(0, number);
+      self = number;
+      traffic_to_dut(U_BERNOULLI, 0.1);
+    end
+    while (now - t0 < 100) env.cycles(1);
+    dut.p_link_ready       = 1.0;
+    model.check_tx_latency = latency;
+    model.expire_after     = expire;
+  endtask
+
+  // The node is enabled again after a disable. Its own flows restart through
+  // INIT, and each peer's flow to it goes down on a RESYNC and restarts too,
+  // so cells flow both ways again.
+  task restart_after_disable(string what);
+    longint t0;
+    longint delivered_out [NN];
+    longint delivered_in  [NN];
+    bit     restarted     [NN];
+    int     limit = up_limit(dut.cfg.refresh);
+    bit     done  = 0;
+    foreach (restarted[n]) restarted[n] = 0;
+    env.cycles(range(20, 200));
+    t0 = now;
+    env.enable_dut(0);
+    while (!done && now - t0 <= limit) begin
+      done = env.all_up();
+      foreach (env.peers[k]) begin
+        if (peer(k).tx_state[self] != S_UP) restarted[k] = 1;
+        if (!restarted[k]) done = 0;
+      end
+      if (!done) env.cycles(1);
+    end
+    check(done, $sformatf("%s: flows not back up %0d cycles after the enable", what, limit));
+    figure({what, ", flows back up after the enable"}, real'(now - t0), "cycles", "up");
+    foreach (env.peers[k]) begin
+      delivered_out[k] = env.sb.delivered[self][peer_id(k)];
+      delivered_in[k]  = env.sb.delivered[peer_id(k)][self];
+    end
+    env.cycles(1000);
+    foreach (env.peers[k]) begin
+      check(env.sb.delivered[self][peer_id(k)] > delivered_out[k],
+            $sformatf("%s: no cell delivered to %0d after the restart", what, peer_id(k)));
+      check(env.sb.delivered[peer_id(k)][self] > delivered_in[k],
+            $sformatf("%s: no cell delivered from %0d after the restart", what, peer_id(k)));
+    end
+  endtask
+
+  // No word dropped at a stop is counted as sent or discarded
+  task finish_disable();
+    finish();
+    for (int l = 0; l < num_links; l++) env.check_counter(0, C_LINK_DISCARDED, l, 0);
+    no_window_errors();
+    figure("words withdrawn from link registers at the stops", real'(model.held_words), "words", "dropped");
+    figure("cells held at the stops", real'(model.held_cells), "cells", "dropped");
+  endtask
+
+  task t_disable_held();
+    start_half_silent();
+    env.cycles(1500);
+    hold_and_disable();
+    check(model.held_words > 0, "no word waited in a link register when the node stopped");
+    check(model.held_cells > 0, "no cell waited in link transmit when the node stopped");
+    restart_after_disable("held words");
+    finish_disable();
+  endtask
+
+  // The node takes a number that no node has while words wait for its links
+  task t_disable_renumber();
+    int number = num_nodes / 2 + $urandom_range(num_nodes / 2 - 1);
+    start_half_silent();
+    env.cycles(1500);
+    hold_and_disable(number);
+    check(model.held_words > 0, "no word waited in a link register when the node stopped");
+    restart_after_disable($sformatf("renumbered to %0d", number));
+    finish_disable();
+  endtask
+
+  // Disables at random points of the traffic with the links free. Any word
+  // placed in the cycles around the stop must be one that was still allowed.
+  task t_disable_in_traffic();
+    start_half_silent();
+    for (int round = 0; round < 8; round++) begin
+      env.cycles(range(300, 1200));
+      env.disable_dut(0);
+      restart_after_disable($sformatf("round %0d", round));
+    end
+    finish_disable();
   endtask
 endclass
