@@ -78,6 +78,16 @@ and the model takes the block as active from the end of that span. A write of
 in the same way, from 8 cycles before the transfer to 3 cycles after it. A
 held word waits as behind a link that is not ready.
 
+A write that clears ``NODE_CONTROL.ENABLE`` stops the node at a core cycle
+that the port agent cannot see either. The agent takes the node as stopping
+from the start of the transfer to 2 cycles after its end, and as surely not
+active from the first fall of ``m_dest_up`` in that span, or from 3 cycles
+after the end of the transfer when no flow was up. Every flow that is up goes
+down when the node stops being active, so the fall of ``m_dest_up`` comes no
+earlier than the cycle in which the link registers must be empty. The node
+stays surely not active until the quiet time after the start of the write
+that enables it again.
+
 The upstream of a block holds a queue and a credit counter per destination.
 It counts one credit per ``m_credit`` pulse, discards its credits when
 ``m_dest_up`` falls, and presents a cell only with a credit, holding it until
@@ -95,13 +105,24 @@ one cycle, with or without credits.
 
 Every DATA word is entered in its flow when it leaves a sender on a link. A
 cell that leaves a receiver must be its flow's oldest outstanding cell, or
-every older one must have been lost by the fabric, or dropped by a restart or
-reset that the test made. This checks order, delivery once, and that a cell is
-missing only when the fabric lost it. At the end of a test every cell that was
+every older one must have been lost by the fabric, held by the block when it
+stopped being active, or dropped by a restart or reset that the test made.
+This checks order, delivery once, and that a cell is missing only when the
+fabric lost it or the sender dropped it at a stop. At the end of a test every cell that was
 not lost must have been delivered, and the model's ``RX_LOST`` of each flow
 must lie between the cells of the flow that the fabric lost and that number
 plus the lost cells that a restart may have dropped before their skip. The
 payload of each cell names its source, destination and index in the flow.
+
+The cells that the block held when it stopped being active are entered in
+their flows by the reference model, with the numbers they took, and are
+treated as lost. A receiver skips such a cell and counts it LOST once it has
+been known to be sent for the loss timeout, or the INIT of the restarted flow
+empties the window first. The ACK then carries the head at the missing
+number, and the new flow takes that number again, so the cell is counted
+nowhere. The scoreboard accepts either, fails a held cell that is delivered,
+and bounds a receiving block's ``RX_LOST`` as for a cell that a restart may
+have dropped before its skip.
 
 3.2 Reference model
 -------------------
@@ -133,6 +154,11 @@ ports. The checks it makes are listed below.
                                    refresh period
    Receive lanes                   Through the scoreboard; an in-order cell leaves at most 8       8.4
                                    cycles after its link handshake
+   Node stopping                   Every word held for the links is dropped: a word in a link      3.4, 4.5
+                                   register is withdrawn while its link is usable, all in one
+                                   cycle, and no word is shown while the node is surely not
+                                   active; a held cell never reaches a link; a word withdrawn
+                                   at any other time or replaced without a handshake fails
    Counters                        Every counter of every flow and link (section 3.3 below)        11.4
    ==============================  ==============================================================  ========
 
@@ -183,12 +209,14 @@ the model. The counters and their predictions are listed below.
                         is DOWN or the peer disabled
    RX_RESTART           Stored cells that never leave after their window was         Exact
                         emptied by an INIT or a peer disable
-   TX_SENT              DATA words on the links                                      Exact
+   TX_SENT              DATA words on the links, and held cells that had their       Exact, except
+                        number when the node stopped being active                    at a stop
    TX_NO_CREDIT         A cell taken without a credit to a flow that stayed up and   Exact
                         not sent
-   TX_FLOW_DOWN         A cell taken with ``m_dest_up`` low in its cycle and the     Exact
-                        one before, or taken with a credit and not sent
-   LINK_*               Link handshakes, check errors, header errors, discards       Exact
+   TX_FLOW_DOWN         A cell taken with ``m_dest_up`` low in its cycle and the     Exact, except
+                        one before, or taken with a credit and not sent              at a stop
+   LINK_*               Link handshakes, check errors, header errors, discards;      Exact
+                        none for a word dropped at a stop
    ===================  ===========================================================  =============
 
 Three counts are not exact. ``RX_LOST`` is not read while traffic runs,
@@ -205,6 +233,17 @@ exact because the upstream sends only with a credit, and the scripted cells
 of ``fab_two_cells_one_credit`` go to a flow that stays up. A cell taken
 without a credit while its flow changes state would add to the upper count
 of the drop cause that the model guesses.
+
+When the node stops being active, every cell taken on a lane and not yet
+shown on a link is dropped. A cell taken with a credit more than 2 cycles
+before the fall of its ``m_dest_up`` was policed while its flow was up, so it
+took a number and counts in ``TX_SENT``, as does a DATA word withdrawn from a
+link register. A cell taken within 2 cycles of that fall may have met the
+flow up or down (section 7.1 of the specification polices a cell against the
+state at the end of its cycle, and the ports show that state a cycle or two
+late), so ``TX_SENT`` and ``TX_FLOW_DOWN`` each have a range of one per such
+cell. The tests print these cells as the cover point
+``held_cell_outcome_open``.
 
 3.4 Bound checker
 -----------------
@@ -377,6 +416,19 @@ Specification. Figures are printed by each test on lines that begin with
                                            without INIT due to a zero crossing of the backlog, a move
                                            of half ``STATUS_STEP`` or more in the sent count or the
                                            backlog, or the refresh (one a period)
+   fab_disable_held                1, 2    Fifteen peers with traffic both ways and every other        3.4, 4.5,
+                                           number enabled without a node, so INITs are due; all links  6.4
+                                           not ready for 150 cycles, then a disable, the links free
+                                           100 cycles later: every held word dropped uncounted, no
+                                           word while not active; then enabled again, flows back up
+                                           through RESYNC and INIT and cells delivered both ways
+   fab_disable_renumber            1, 2    As ``fab_disable_held``, with ``NODE_ID`` written to a      3.4, 4.5,
+                                           number without a node before the links are freed: no word   11.3
+                                           with the old number after the stop, flows to the new
+                                           number up after the enable
+   fab_disable_in_traffic          1 to 3  Eight disables at random points of the traffic of           3.4, 4.5,
+                                           ``fab_disable_held`` with the links free, each followed by  6.4
+                                           an enable and the restart checks
    ==============================  ======  ==========================================================  ========
 
 Findings F4 and F5 of the design review are covered by ``fab_credit_shares``,
