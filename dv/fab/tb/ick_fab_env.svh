@@ -322,7 +322,7 @@ class fab_env;
     p.inactive_until = 64'sd1 << 62;
     cycles(3);
     p.active_from = -1;
-    models[i].node_stopped();
+    models[i].node_stopped(p.stopped_at);
     p.stop_from = -1;
     for (int s = 0; s < NN; s++) begin
       sb.flush(s, p.cfg.node_id);

@@ -382,11 +382,14 @@ class fab_model;
     tx_wait[d][k].seq       = m.seq;
   endfunction
 
-  // Every cell taken on a lane and not yet on a link is dropped. One taken
-  // with a credit more than two cycles before its flow went down was counted
-  // as sent and numbered, in lane order after the cells already placed. For
-  // one taken closer to the fall of m_dest_up, sent and FLOW_DOWN stay open.
-  function void node_stopped();
+  // Every cell taken on a lane and not yet on a link is dropped. A cell
+  // taken with a credit in the last cycle in which the node was active, or
+  // before, was sent and numbered, in lane order after the cells already
+  // placed, and a later one was dropped for FLOW_DOWN. Words withdrawn from
+  // the link registers date the stop to the cycle before. Without them, a
+  // cell taken within two cycles of the fall of m_dest_up is left open
+  // between sent and FLOW_DOWN.
+  function void node_stopped(longint withdrawn_at);
     stop_pending = 0;
     foreach (tx_wait[d]) begin
       int     next = tx_next[d];
@@ -399,7 +402,12 @@ class fab_model;
           next = add16(w.seq, 1);
           continue;
         end
-        numbered = w.withdrawn || (w.must_send && down - w.taken_at >= 3);
+        if (withdrawn_at >= 0 && !w.withdrawn && w.taken_at >= withdrawn_at - 1) begin
+          count(C_TX_FLOW_DOWN, d);
+          continue;
+        end
+        if (withdrawn_at >= 0) numbered = w.withdrawn || (w.must_send && w.taken_at <= withdrawn_at - 2);
+        else numbered = w.withdrawn || (w.must_send && down - w.taken_at >= 3);
         m        = msg_blank(T_DATA, cfg.node_id, d);
         m.seq    = w.withdrawn ? w.seq : next;
         m.eop    = w.item.eop;

@@ -162,6 +162,7 @@ class fab_tests;
       "fab_disable_held":         t_disable_held();
       "fab_disable_renumber":     t_disable_renumber();
       "fab_disable_in_traffic":   t_disable_in_traffic();
+      "fab_system_disable":       t_system_disable();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     env.summary();
@@ -1350,7 +1351,11 @@ class fab_tests;
       if (!done) env.cycles(1);
     end
     check(done, $sformatf("%s: flows not back up %0d cycles after the enable", what, limit));
-    figure({what, ", flows back up after the enable"}, real'(now - t0), "cycles", "up");
+    // The bound of a peer reset is shown but not asserted, because the
+    // restarted flows send their whole windows at once and the fabric model
+    // then discards words to keep its maximum delay.
+    figure({what, ", flows back up after the enable"}, real'(now - t0), "cycles",
+           $sformatf("%0d with links that deliver", 2 * peer(0).cfg.quiet + 2 * dut.cfg.refresh));
     foreach (env.peers[k]) begin
       delivered_out[k] = env.sb.delivered[self][peer_id(k)];
       delivered_in[k]  = env.sb.delivered[peer_id(k)][self];
@@ -1398,11 +1403,63 @@ class fab_tests;
   // placed in the cycles around the stop must be one that was still allowed.
   task t_disable_in_traffic();
     start_half_silent();
+    // with +BUSY_LINKS words wait in the link registers at random
+    if ($test$plusargs("BUSY_LINKS")) begin
+      dut.p_link_ready       = 0.7;
+      model.check_tx_latency = 0;
+      model.expire_after     = 64;
+    end
     for (int round = 0; round < 8; round++) begin
       env.cycles(range(300, 1200));
       env.disable_dut(0);
       restart_after_disable($sformatf("round %0d", round));
     end
     finish_disable();
+  endtask
+
+  // Four blocks, two of them disabled in turn with words held for their
+  // links. The cells they held reach the other blocks as missing numbers,
+  // which those count LOST only when skipped before the restart.
+  task t_system_disable();
+    longint held = 0;
+    start_system();
+    foreach (env.ports[i]) begin
+      env.ports[i].p_rx_ready = 0.9;
+      foreach (env.ports[j])
+        if (i != j) begin
+          env.ports[i].traffic.mode[env.cfgs[j].node_id] = U_BERNOULLI;
+          env.ports[i].traffic.load[env.cfgs[j].node_id] = 0.25;
+        end
+    end
+    env.cycles(2000);
+    for (int round = 0; round < 2; round++) begin
+      int       victim = 1 + round;
+      fab_port  p = env.ports[victim];
+      fab_model m = env.models[victim];
+      p.p_link_ready     = 0.0;
+      m.check_tx_latency = 0;
+      m.expire_after     = 1 << 20;
+      env.cycles(150 - 8);
+      env.disable_dut(victim);
+      env.cycles(100);
+      p.p_link_ready     = 1.0;
+      m.check_tx_latency = 1;
+      m.expire_after     = 6;
+      check(m.held_words > 0, $sformatf("%s: no word waited in a link register when the node stopped", p.name));
+      env.cycles(range(20, 200));
+      env.enable_dut(victim);
+      env.wait_up(name, up_limit(400));
+      env.cycles(2000);
+    end
+    env.drain(name, 20000);
+    env.finish_checks(name);
+    foreach (env.ports[i]) begin
+      env.check_counters(i);
+      env.check_status(i);
+      for (int l = 0; l < num_links; l++) env.check_counter(i, C_LINK_DISCARDED, l, 0);
+      held += env.models[i].held_cells;
+    end
+    no_window_errors();
+    figure("cells held at the stops", real'(held), "cells", "dropped");
   endtask
 endclass
