@@ -235,15 +235,17 @@ without a credit while its flow changes state would add to the upper count
 of the drop cause that the model guesses.
 
 When the node stops being active, every cell taken on a lane and not yet
-shown on a link is dropped. A cell taken with a credit more than 2 cycles
-before the fall of its ``m_dest_up`` was policed while its flow was up, so it
-took a number and counts in ``TX_SENT``, as does a DATA word withdrawn from a
-link register. A cell taken within 2 cycles of that fall may have met the
-flow up or down (section 7.1 of the specification polices a cell against the
-state at the end of its cycle, and the ports show that state a cycle or two
-late), so ``TX_SENT`` and ``TX_FLOW_DOWN`` each have a range of one per such
-cell. The tests print these cells as the cover point
-``held_cell_outcome_open``.
+shown on a link is dropped. A cell taken with a credit in the last cycle in
+which the node was active, or earlier, took a number and counts in
+``TX_SENT``, and a cell taken later counts in ``TX_FLOW_DOWN`` (section 3.4 of
+the specification). When words are withdrawn from the link registers, their
+cycle is the one after the stop, and both counts are exact. With the links
+free, no word may be withdrawn, and the stop is known only to lie before the
+fall of ``m_dest_up``, after a delay that the specification does not give. A
+cell taken with a credit more than 2 cycles before that fall is then taken as
+numbered, and for a cell taken closer to it ``TX_SENT`` and ``TX_FLOW_DOWN``
+each have a range of one. The tests print these cells as the cover point
+``held_cell_outcome_open``, about six per stop in ``fab_disable_in_traffic``.
 
 3.4 Bound checker
 -----------------
@@ -426,10 +428,24 @@ Specification. Figures are printed by each test on lines that begin with
                                            number without a node before the links are freed: no word   11.3
                                            with the old number after the stop, flows to the new
                                            number up after the enable
-   fab_disable_in_traffic          1 to 3  Eight disables at random points of the traffic of           3.4, 4.5,
+   fab_disable_in_traffic          1 to 4  Eight disables at random points of the traffic of           3.4, 4.5,
                                            ``fab_disable_held`` with the links free, each followed by  6.4
-                                           an enable and the restart checks
+                                           an enable and the restart checks; seed 4 with the links
+                                           ready on 70% of cycles, so words are withdrawn at random
+   fab_system_disable              1, 2    Four blocks, two of them disabled in turn with all links    3.4, 8.3,
+                                           not ready for 150 cycles: the other blocks count the held   11.4
+                                           cells LOST only when skipped before the restart; every
+                                           counter of every block at the end; seed 2 takes both
+                                           readies together
    ==============================  ======  ==========================================================  ========
+
+The disable tests give the time from the enable to the restart of every
+flow as a figure. Section 6.4 of the specification bounds it by two quiet
+times plus two refresh periods (1,400 cycles) for links that deliver, but it
+is not asserted. Each restarted flow may send its whole window at once, and
+the fabric model then discards words to keep its maximum delay, which can
+cost an INIT or an ACK a refresh period. The runs of the table took 1,021 to
+1,292 cycles.
 
 Findings F4 and F5 of the design review are covered by ``fab_credit_shares``,
 ``fab_single_flow`` and the window checks of every test. ``QUIET_TIME`` is 260
