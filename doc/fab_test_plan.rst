@@ -418,12 +418,15 @@ Specification. Figures are printed by each test on lines that begin with
                                            without INIT due to a zero crossing of the backlog, a move
                                            of half ``STATUS_STEP`` or more in the sent count or the
                                            backlog, or the refresh (one a period)
-   fab_disable_held                1, 2    Fifteen peers with traffic both ways and every other        3.4, 4.5,
+   fab_disable_held                1 to 4  Fifteen peers with traffic both ways and every other        3.4, 4.5,
                                            number enabled without a node, so INITs are due; all links  6.4
                                            not ready for 150 cycles, then a disable, the links free
                                            100 cycles later: every held word dropped uncounted, no
                                            word while not active; then enabled again, flows back up
-                                           through RESYNC and INIT and cells delivered both ways
+                                           through RESYNC and INIT and cells delivered both ways;
+                                           seed 3 with the consumer stopped as well, so the windows
+                                           hold cells (``RX_RESTART``), seed 4 at 8 nodes, 2 links
+                                           and ``WINDOW`` 1,024
    fab_disable_renumber            1, 2    As ``fab_disable_held``, with ``NODE_ID`` written to a      3.4, 4.5,
                                            number without a node before the links are freed: no word   11.3
                                            with the old number after the stop, flows to the new

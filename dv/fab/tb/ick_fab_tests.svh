@@ -1378,10 +1378,14 @@ class fab_tests;
     figure("cells held at the stops", real'(model.held_cells), "cells", "dropped");
   endtask
 
+  // With +RX_STALL the consumer also stops, so the windows hold cells when
+  // the node stops being active and every stored cell is a restart drop.
   task t_disable_held();
     start_half_silent();
     env.cycles(1500);
+    dut.rx_stall = $test$plusargs("RX_STALL");
     hold_and_disable();
+    dut.rx_stall = 0;
     check(model.held_words > 0, "no word waited in a link register when the node stopped");
     check(model.held_cells > 0, "no cell waited in link transmit when the node stopped");
     restart_after_disable("held words");
