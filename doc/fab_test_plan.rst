@@ -247,6 +247,11 @@ numbered, and for a cell taken closer to it ``TX_SENT`` and ``TX_FLOW_DOWN``
 each have a range of one. The tests print these cells as the cover point
 ``held_cell_outcome_open``, about six per stop in ``fab_disable_in_traffic``.
 
+A word dropped at a stop is not counted in ``LINK_DISCARDED`` even when its
+link stops being usable in the same cycle. No test takes a link down around a
+stop, because the port agent cannot date the stop to the cycle, and it would
+count such a word as discarded.
+
 3.4 Bound checker
 -----------------
 
