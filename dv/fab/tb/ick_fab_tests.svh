@@ -159,6 +159,10 @@ class fab_tests;
       "fab_register_map":         t_register_map();
       "fab_header_errors":        t_header_errors();
       "fab_status_step":          t_status_step();
+      "fab_disable_held":         t_disable_held();
+      "fab_disable_renumber":     t_disable_renumber();
+      "fab_disable_in_traffic":   t_disable_in_traffic();
+      "fab_system_disable":       t_system_disable();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     env.summary();
@@ -1284,5 +1288,182 @@ class fab_tests;
     env.cycles(200);
     finish();
     for (int l = 0; l < num_links; l++) env.check_counter(0, C_LINK_HEADER_ERROR, l, 3);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Node disabled with words held for its links
+  // ---------------------------------------------------------------------------
+  // Every other number is enabled, but only the first half has a node, so
+  // the block keeps sending INITs that nobody answers.
+  task start_half_silent();
+    bit [31:0] every = (num_nodes == 32) ? 32'hffffffff : (32'h1 << num_nodes) - 1;
+    start(num_nodes / 2 - 1);
+    env.set_peer_enable(0, every);
+    traffic_to_dut(U_BERNOULLI, 0.1);
+    traffic_from_dut(U_BERNOULLI, 0.1);
+  endtask
+
+  // All four links are held not ready for 150 cycles, so words wait in link
+  // transmit, and the node is disabled. The links are freed 100 cycles after
+  // the write, with the node renumbered first when a number is given.
+  task hold_and_disable(int number = -1);
+    longint t0;
+    bit     latency = model.check_tx_latency;
+    int     expire  = model.expire_after;
+    dut.p_link_ready       = 0.0;
+    model.check_tx_latency = 0;
+    model.expire_after     = 1 << 20;
+    // the disable holds the received words for 8 cycles before its write
+    env.cycles(150 - 8);
+    env.disable_dut(0);
+    t0 = now;
+    if (number >= 0) begin
+      env.renumber_dut(0, number);
+      self = number;
+      traffic_to_dut(U_BERNOULLI, 0.1);
+    end
+    while (now - t0 < 100) env.cycles(1);
+    dut.p_link_ready       = 1.0;
+    model.check_tx_latency = latency;
+    model.expire_after     = expire;
+  endtask
+
+  // The node is enabled again after a disable. Its own flows restart through
+  // INIT, and each peer's flow to it goes down on a RESYNC and restarts too,
+  // so cells flow both ways again.
+  task restart_after_disable(string what);
+    longint t0;
+    longint delivered_out [NN];
+    longint delivered_in  [NN];
+    bit     restarted     [NN];
+    int     limit = up_limit(dut.cfg.refresh);
+    bit     done  = 0;
+    foreach (restarted[n]) restarted[n] = 0;
+    env.cycles(range(20, 200));
+    t0 = now;
+    env.enable_dut(0);
+    while (!done && now - t0 <= limit) begin
+      done = env.all_up();
+      foreach (env.peers[k]) begin
+        if (peer(k).tx_state[self] != S_UP) restarted[k] = 1;
+        if (!restarted[k]) done = 0;
+      end
+      if (!done) env.cycles(1);
+    end
+    check(done, $sformatf("%s: flows not back up %0d cycles after the enable", what, limit));
+    // The bound of a peer reset is shown but not asserted, because the
+    // restarted flows send their whole windows at once and the fabric model
+    // then discards words to keep its maximum delay.
+    figure({what, ", flows back up after the enable"}, real'(now - t0), "cycles",
+           $sformatf("%0d with links that deliver", 2 * peer(0).cfg.quiet + 2 * dut.cfg.refresh));
+    foreach (env.peers[k]) begin
+      delivered_out[k] = env.sb.delivered[self][peer_id(k)];
+      delivered_in[k]  = env.sb.delivered[peer_id(k)][self];
+    end
+    env.cycles(1000);
+    foreach (env.peers[k]) begin
+      check(env.sb.delivered[self][peer_id(k)] > delivered_out[k],
+            $sformatf("%s: no cell delivered to %0d after the restart", what, peer_id(k)));
+      check(env.sb.delivered[peer_id(k)][self] > delivered_in[k],
+            $sformatf("%s: no cell delivered from %0d after the restart", what, peer_id(k)));
+    end
+  endtask
+
+  // No word dropped at a stop is counted as sent or discarded
+  task finish_disable();
+    finish();
+    for (int l = 0; l < num_links; l++) env.check_counter(0, C_LINK_DISCARDED, l, 0);
+    no_window_errors();
+    figure("words withdrawn from link registers at the stops", real'(model.held_words), "words", "dropped");
+    figure("cells held at the stops", real'(model.held_cells), "cells", "dropped");
+  endtask
+
+  // With +RX_STALL the consumer also stops, so the windows hold cells when
+  // the node stops being active and every stored cell is a restart drop.
+  task t_disable_held();
+    start_half_silent();
+    env.cycles(1500);
+    dut.rx_stall = $test$plusargs("RX_STALL");
+    hold_and_disable();
+    dut.rx_stall = 0;
+    check(model.held_words > 0, "no word waited in a link register when the node stopped");
+    check(model.held_cells > 0, "no cell waited in link transmit when the node stopped");
+    restart_after_disable("held words");
+    finish_disable();
+  endtask
+
+  // The node takes a number that no node has while words wait for its links
+  task t_disable_renumber();
+    int number = num_nodes / 2 + $urandom_range(num_nodes / 2 - 1);
+    start_half_silent();
+    env.cycles(1500);
+    hold_and_disable(number);
+    check(model.held_words > 0, "no word waited in a link register when the node stopped");
+    restart_after_disable($sformatf("renumbered to %0d", number));
+    finish_disable();
+  endtask
+
+  // Disables at random points of the traffic with the links free. Any word
+  // placed in the cycles around the stop must be one that was still allowed.
+  task t_disable_in_traffic();
+    start_half_silent();
+    // with +BUSY_LINKS words wait in the link registers at random
+    if ($test$plusargs("BUSY_LINKS")) begin
+      dut.p_link_ready       = 0.7;
+      model.check_tx_latency = 0;
+      model.expire_after     = 64;
+    end
+    for (int round = 0; round < 8; round++) begin
+      env.cycles(range(300, 1200));
+      env.disable_dut(0);
+      restart_after_disable($sformatf("round %0d", round));
+    end
+    finish_disable();
+  endtask
+
+  // Four blocks, two of them disabled in turn with words held for their
+  // links. The cells they held reach the other blocks as missing numbers,
+  // which those count LOST only when skipped before the restart.
+  task t_system_disable();
+    longint held = 0;
+    start_system();
+    foreach (env.ports[i]) begin
+      env.ports[i].p_rx_ready = 0.9;
+      foreach (env.ports[j])
+        if (i != j) begin
+          env.ports[i].traffic.mode[env.cfgs[j].node_id] = U_BERNOULLI;
+          env.ports[i].traffic.load[env.cfgs[j].node_id] = 0.25;
+        end
+    end
+    env.cycles(2000);
+    for (int round = 0; round < 2; round++) begin
+      int       victim = 1 + round;
+      fab_port  p = env.ports[victim];
+      fab_model m = env.models[victim];
+      p.p_link_ready     = 0.0;
+      m.check_tx_latency = 0;
+      m.expire_after     = 1 << 20;
+      env.cycles(150 - 8);
+      env.disable_dut(victim);
+      env.cycles(100);
+      p.p_link_ready     = 1.0;
+      m.check_tx_latency = 1;
+      m.expire_after     = 6;
+      check(m.held_words > 0, $sformatf("%s: no word waited in a link register when the node stopped", p.name));
+      env.cycles(range(20, 200));
+      env.enable_dut(victim);
+      env.wait_up(name, up_limit(400));
+      env.cycles(2000);
+    end
+    env.drain(name, 20000);
+    env.finish_checks(name);
+    foreach (env.ports[i]) begin
+      env.check_counters(i);
+      env.check_status(i);
+      for (int l = 0; l < num_links; l++) env.check_counter(i, C_LINK_DISCARDED, l, 0);
+      held += env.models[i].held_cells;
+    end
+    no_window_errors();
+    figure("cells held at the stops", real'(held), "cells", "dropped");
   endtask
 endclass
