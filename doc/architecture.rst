@@ -225,7 +225,11 @@ delay than their routed wires have. Hold repaired to a 30 ps margin on the
 estimate left -3.28 ps on one such path once routed. The layout therefore
 times hold again on the extracted wires after detailed routing, adds hold
 cells where an end is below 5 ps and routes the changed nets again
-(``make pnr``).
+(``make pnr``). Those cells can take the last setup slack of the input paths
+from ``s_credit``, which carry long hold chains because their ports' hold
+budget is short against the clock tree. When setup is negative after them,
+setup is repaired once more on the extracted wires, keeping every hold cell,
+and the changed nets are routed again.
 
 The macros are taken to return X under the write mask, and the stored bits
 elsewhere, when a read meets a write to the same word, because a 1R1W

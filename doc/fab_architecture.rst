@@ -618,13 +618,13 @@ figures, measured by ``make synth-unit``, are listed below.
    ==============================  ==============================
    Figure                          Value
    ==============================  ==============================
-   Cells                           26,407
+   Cells                           26,397
    Flip-flops                      3,800
-   Area                            3,512 um2
-   Worst slack, layout estimate    6 ps
-   Worst slack, ideal clock        42 ps
-   Worst path, ideal clock         ``cfg_rate`` port to
-                                   ``tokens_reg``
+   Area                            3,498 um2
+   Worst slack, layout estimate    4 ps
+   Worst slack, ideal clock        0 ps
+   Worst path, ideal clock         ``status_src_reg`` to
+                                   ``eligible_reg``
    Latest path, layout estimate    ``stage_hot_reg`` to
                                    ``eligible_reg``
    ==============================  ==============================
@@ -779,13 +779,13 @@ below.
    ==============================  ================================================
    Figure                          Value
    ==============================  ================================================
-   Cells                           234,254, 128 macros among them
+   Cells                           235,861, 128 macros among them
    Flip-flops                      38,662
-   Area                            60,958 um2, 29,354 um2 of it macros
-   Worst slack, layout estimate    +68 ps
-   Worst slack, ideal clock        -391 ps
-   Worst path, ideal clock         ``u_reorder.skip_valid_reg`` to
-                                   ``u_reorder.expected_reg``, the release choice
+   Area                            61,200 um2, 29,354 um2 of it macros
+   Worst slack, layout estimate    +49 ps
+   Worst slack, ideal clock        -326 ps
+   Worst path, ideal clock         ``u_reorder.skip_src_reg`` to
+                                   ``u_reorder.stored_reg``, the release choice
    ==============================  ================================================
 
 The worst ideal-clock slack of the paths that end in each unit is listed
@@ -796,13 +796,13 @@ below, from the same build.
    ======================  ===========  ==============================================
    Unit                    Slack        Path
    ======================  ===========  ==============================================
-   ``u_tx_flow``           +31 ps       Flow state to the STATUS output register
-   ``u_link_tx``           -63 ps       ``u_tx_flow.lane_hot_reg`` through the
+   ``u_tx_flow``           -11 ps       Flow state to the STATUS output register
+   ``u_link_tx``           -21 ps       ``u_tx_flow.lane_hot_reg`` through the
                                         policing to the cell queue
-   ``u_link_rx``           +803 ps      FIFO head to the CREDIT entry register
-   ``u_reorder``           -391 ps      Skip and release choice to ``expected_reg``
-   ``u_credit_sched``      -54 ps       Grant-stage source to ``room_reg``
-   ``u_registers``         +699 ps      Configuration decode to ``peer_enable_reg``
+   ``u_link_rx``           +968 ps      FIFO head to the CREDIT entry register
+   ``u_reorder``           -326 ps      Skip and release choice to ``stored_reg``
+   ``u_credit_sched``      -177 ps      STATUS source to ``eligible_reg``
+   ``u_registers``         +737 ps      Quantum register to ``peer_enable_reg``
    ======================  ===========  ==============================================
 
 7.3 Unit builds
@@ -819,20 +819,25 @@ figures are those of section 5.5.
                                             (um2)      (ps)      clock
                                                                  (ps)
    =====================  ========  ======  =========  ========  ========  ===================================
-   ick_fab_tx_flow        27,025    5,368   3,898      +23       +53       ``state_reg`` to
-                                                                           ``output_number_reg``
-   ick_fab_link_tx        3,694     896     552        +740      +544      ``cfg_link_enable`` port to
+   ick_fab_tx_flow        27,369    5,368   3,909      +34       +105      ``report_hot_reg`` to
+                                                                           ``event_report_reg``
+   ick_fab_link_tx        3,765     896     556        +63       -71       ``node_active`` port to
                                                                            ``word_reg``
    ick_fab_reorder        108,580   14,635  44,148     +13       -394      ``pick_reg_valid`` to
                                                                            ``stored_reg``
-   ick_fab_credit_sched   26,407    3,800   3,512      +6        +42       ``cfg_rate`` port to ``tokens_reg``
+   ick_fab_credit_sched   26,397    3,800   3,498      +4        +0        ``status_src_reg`` to
+                                                                           ``eligible_reg``
    =====================  ========  ======  =========  ========  ========  ===================================
+
+The link transmit unit's worst path starts at its ``node_active`` port, which
+the unit build gives the 500 ps budget of every unit port. In the block that
+level comes from a register of the top level.
 
 7.4 Release choice
 ------------------
 
 The release choice of the reorder unit (section 4.2) meets 400 MHz by the
-layout estimate but misses it with an ideal clock, by 391 ps in the fabric
+layout estimate but misses it with an ideal clock, by 326 ps in the fabric
 build and 394 ps alone. Most of the miss is in the nets that carry the two
 picks to the state of all 32 sources, which layout buffers. Picks kept
 one-hot throughout gained about 40 ps with an ideal clock alone but lost
@@ -846,7 +851,7 @@ changes the reorder pipeline of the Interface Specification and its model.
 8.1 Layout size
 ---------------
 
-At product size the block synthesizes to 234,254 cells with 128 register-file
+At product size the block synthesizes to 235,861 cells with 128 register-file
 macros (``make synth``), which is past the 40,000 cells up to which a block
 is laid out whole. It is therefore laid out at a reduced size that the
 specification's section 2 allows and that keeps every unit and the slot RAM
@@ -884,9 +889,9 @@ slot RAM banks, which moved the count at a window of 128 by 350 cells.
 
 A window of 128 stays near 60,000 cells and keeps 4 macros behind each
 bank's read address. Below a slot RAM of 512 entries the banks are built
-from flops. The layout size synthesizes to 66,861 cells, 12,872 flip-flops
-and 12,917 um2, of which the 16 macros take 3,669 um2, and meets 400 MHz by
-the layout estimate with +8 ps (``make synth``, build ``fab-layout``).
+from flops. The layout size synthesizes to 66,755 cells, 12,872 flip-flops
+and 12,913 um2, of which the 16 macros take 3,669 um2, and meets 400 MHz by
+the layout estimate with +2 ps (``make synth``, build ``fab-layout``).
 
 The same layout-size netlist is laid out, proved equal to the RTL after
 routing, and run from X in ``fab_smoke`` with the top-level testbench set to
@@ -906,13 +911,13 @@ layout size, at 400 MHz on ASAP7, with the constraints of
    ==========================================  ====================  ====================
    Unrouted signal nets                        0                     0
    Router DRC violations                       0                     0
-   Setup worst slack, WC                       0 ps or more          +327.63 ps
-   Setup worst slack, BC                       0 ps or more          +1,193.96 ps
-   Hold worst slack, WC                        0 ps or more          +43.50 ps
-   Hold worst slack, BC                        0 ps or more          +15.66 ps
+   Setup worst slack, WC                       0 ps or more          +398.84 ps
+   Setup worst slack, BC                       0 ps or more          +1,260.29 ps
+   Hold worst slack, WC                        0 ps or more          +78.42 ps
+   Hold worst slack, BC                        0 ps or more          +14.63 ps
    Total negative slack, setup and hold,       0 ps                  0 ps
    WC and BC
-   Standard cells, fillers excluded                                  108,155
+   Standard cells, fillers excluded                                  108,750
    Macros                                                            16
    Core area                                                         43,245 um2
    Equivalence of the routed netlist with      equivalent            equivalent, the 16
@@ -924,5 +929,5 @@ layout size, at 400 MHz on ASAP7, with the constraints of
    ==========================================  ====================  ====================
 
 The synthesis, layout, figures, equivalence check and gate-level test took
-135 s on 8 cores, of which the layout took 97 s and the equivalence check
-23 s.
+241 s on 8 cores shared with other work, of which the layout took 179 s and
+the equivalence check 39 s.

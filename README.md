@@ -68,10 +68,15 @@ MAC credits, live reconfiguration through the APB4 port, drop counters and
 watermarks. Every make target was run on it. The layout of the 4,096-cell
 build routes every net with no router violation and meets setup and hold at
 the WC and BC corners, its routed netlist is equivalent to the RTL, and the
-synthesized netlist passes the first top-level test from X. No data
-corruption, loss or hang is known at any size the specification allows.
-Later commits keep the traffic manager's RTL unchanged unless the README says
-otherwise.
+synthesized netlist passes the first top-level test from X.
+
+Two faults of the release are repaired in later commits, which change the
+traffic manager's RTL in these two places only. A queue with a quantum of 0
+stopped its port, and is now refilled as if its quantum were 1. An APB reset
+just after a transfer started could hand the core a torn request, and the
+APB slave's request payload now changes only when a transfer starts. The
+constraints now time the APB clock at 400 MHz. No data corruption, loss or
+hang is known at any size the specification allows.
 
 ## Cell-fabric interface
 
@@ -164,11 +169,9 @@ options are kept in `tools/`, whose README gives the tool of each step.
 ### Traffic manager
 
 The figures below were measured on this tree. Each names the make target
-that measured it. `make synth` and `make pnr` ran on the RTL and layout
-settings of this tree (commit a9391d4), and later commits changed no RTL
-of the traffic manager. The second `make synth` run of this tree gave the
-same figures. Tests run at the layout size (4,096
-cells, all 128 queues) unless a test sets the product size.
+that measured it. `make synth` and `make pnr` ran on the RTL, constraints
+and layout settings of this tree. Tests run at the layout size (4,096 cells,
+all 128 queues) unless a test sets the product size.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
@@ -178,6 +181,8 @@ cells, all 128 queues) unless a test sets the product size.
 | Lossless drops with headroom for a 1,000-cycle pause response | zero | zero with a headroom limit of 130 cells, for senders of minimum frames and of longest packets at the 25GbE wire rate, with credits held (at most 128 headroom cells per group) and beside a lossy flood of the shared pool and a lossy multicast flood. Zero with the same limit beside lossy 12-copy packets at both enqueue lanes, which are dropped at the busy lanes (at most 128 headroom cells per group). With a limit of 111 cells the minimum-frame sender loses 2 packets | `make test` (`lossless_zero_drop`, `lossless_headroom_short`, `lossless_lane_wait`) |
 | 32 queues in 640 cells at load 0.8, alpha 2^-2 to 2^5 | per-queue admits and drops equal to the model | equal, packet by packet and in the drop counters | `make test` (`study_sweep`) |
 | DWRR share, quanta 48:16 | the model's share | 1,511 and 513 cells, as the model (seed 1) | `make test` (`scheduler_dwrr`) |
+| Queues at a quantum of 0, alone, under a level 1 queue and sharing a level | every cell leaves, in the model's order | every cell of 7 ports in the model's order (seed 1, product size) | `make test` (`sched_zero_quantum`) |
+| Dequeue bound at 2 ports and 1 class, quanta of at least `MAX_PKT_CELLS` (the specification's section 10.3) | a cell within 30 cycles, counting the cycles with a credit | longest wait 15 cycles, with 36-cell packets at 0.2 per lane-cycle; none counted after a credit clipped at a `CREDIT_LIMIT` of 0 | `make test` (`progress_full_quantum`, `progress_clipped_credit`) |
 | Dynamic thresholds beside DWRR, three overloaded queues of one port, quanta 48:24:12, alpha 1, 1 and 2, M = 640 | mean occupancy within 2 cells of alpha*M/(1+sum of alphas), the model's share, admits and drops equal to the model | 127.45, 128.16 and 257.34 cells against 128, 128 and 256, and 864, 432 and 204 cells sent, as the model (seed 1), admits and drops equal packet by packet and in the drop counters | `make test` (`dt_dwrr`) |
 | 16-copy multicast acceptance | one packet per 8 cycles | 750 packets in 6,000 cycles, no drop | `make test` (`multicast_accept_rate`) |
 | Lossy traffic with a priority lossless | no busy-lane drop (cause LANE) while the lanes carry the load (the specification's section 4.2) | no drop of any cause and 100.00% on all four lanes over 3,000 cycles of one-cell packets, at both sizes; beside lossy overload, every lossless descriptor accepted without waiting and no lossless drop | `make test` (`yield_full_rate`, `yield_over_long`, `yield_over_mcast`) |
@@ -186,13 +191,13 @@ cells, all 128 queues) unless a test sets the product size.
 | Two requests in one cycle with exactly one unreserved cell | lane 0 admitted and granted the cell, lane 1 dropped with cause BUFFER at every port | as expected in 4 rounds at 4,096 and at 256 cells, free count and occupancy exact | `make test` (`corner_one_cell_two_lanes`) |
 | Lint of the product and layout builds, with and without macros | no warning | none from Verilator `-Wall` or slang on any of the four builds | `make lint` |
 | Elaboration check | no latch, combinational loop, undriven or multiply driven net | none at product size, with and without macros | `make elab` |
-| Test suite of the traffic manager | every test passes | 242 passed, 0 failed, 4 known failures | `make test` |
+| Test suite of the traffic manager | every test passes | 259 passed, 0 failed, 4 known failures | `make test` |
 | Line and branch coverage of the traffic manager's `rtl/` files | 90% each | 99.8% of lines (1,598 of 1,602) and 99.7% of branches (1,399 of 1,403) over 242 tests; every cover point of the test plan hit | `make coverage` |
 | Planted faults of the traffic manager | every one caught, at most two waived | 46 faults: 40 caught by their tests, 4 proved equivalent, 2 waived with a reason (the 16 faults of the queue manager and egress run on their own: 14 caught, 2 proved equivalent) | `make mutants` |
-| Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR). Queue manager at 8 descriptors per pool and 2 queues: link reads proved (PDR), order and fields bounded at 18 cycles in `make formal` and proved by k-induction in `make formal-long` (2,258 s), readiness within 4 cycles proved (197 s). Whole block at 8 cells and 2 queues, registers held at their reset configuration: exclusive and owed grants, cell conservation, the release stream and the buffer bound proved by composition (k-induction and PDR, one reset), dequeue lanes on different ports proved (PDR); dequeue ownership, copy counts and queue order bounded at 34 cycles, the dequeue bound of 30 cycles at 54, and a one-cell quantum with fixed traffic at 80. Egress at 2 ports and 8 cells: every dequeued cell follows the walk of its port's removed descriptor, proved by k-induction (80 to 240 s). Grant lanes at 16 cells: link writes and completion first cells proved (PDR, 133 s). Multicast fan-out of completions into appends bounded at 11 cycles | `make formal`, `make formal-long` |
-| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 687,898 cells, 129,199 flops, 436,767 um2 with 1,480 register-file macros (339,400 um2), +46 ps by the layout estimate | `make synth` |
-| Synthesis, layout size | timing met | 553,506 cells, 109,829 flops, 123,227 um2 with 192 macros (44,030 um2), +89 ps by the layout estimate | `make synth` |
-| Layout, 4,096 cells, all 128 queues | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | met: every net routed, no router violation, setup +187.90 ps (WC) and +1,207.73 ps (BC), hold +84.75 ps (WC) and +13.47 ps (BC), no negative total slack; 904,876 cells, 192 macros, core 413,490 um2 | `make pnr` |
+| Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR). Queue manager at 8 descriptors per pool and 2 queues: link reads proved (PDR), order and fields bounded at 18 cycles in `make formal` and proved by k-induction in `make formal-long` (2,258 s), readiness within 4 cycles proved (197 s). Whole block at 8 cells and 2 queues, registers held at their reset configuration: exclusive and owed grants, cell conservation, the release stream and the buffer bound proved by composition (k-induction and PDR, one reset), dequeue lanes on different ports proved (PDR); dequeue ownership, copy counts and queue order bounded at 34 cycles, the dequeue bound of 30 cycles, counted over the cycles with a credit at quanta of at least `MAX_PKT_CELLS`, at 54, and fixed traffic at 80 at a quantum of `MAX_PKT_CELLS` (queue order and the bound) and at a quantum of one cell (queue order). Egress at 2 ports and 8 cells: every dequeued cell follows the walk of its port's removed descriptor, proved by k-induction (80 to 240 s). Grant lanes at 16 cells: link writes and completion first cells proved (PDR, 133 s). Multicast fan-out of completions into appends bounded at 11 cycles | `make formal`, `make formal-long` |
+| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 687,768 cells, 129,199 flops, 436,719 um2 with 1,480 register-file macros (339,400 um2), +5 ps by the layout estimate | `make synth` |
+| Synthesis, layout size | timing met | 554,909 cells, 109,829 flops, 123,274 um2 with 192 macros (44,030 um2), +9 ps by the layout estimate | `make synth` |
+| Layout, 4,096 cells, all 128 queues | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | met: every net routed, no router violation, setup +1.77 ps (WC) and +1,127.37 ps (BC), hold +91.32 ps (WC) and +14.99 ps (BC), no negative total slack; 903,556 cells, 192 macros, core 413,733 um2 | `make pnr` |
 | Equivalence of the routed layout-size netlist with the RTL | equivalent | equivalent, no difference found with the 192 macros compared at their pins (411 s), against the RTL from which the netlist was synthesized | `make pnr` (equivalence step) |
 | Gate-level test of the synthesized layout-size netlist, from X | the first top-level test passes, every control output known after reset | `smoke` passes over 1,942 cycles, with every control output known after reset | `make pnr` (gate-level step) |
 
@@ -215,20 +220,21 @@ cycles per word. Each names the make target and test that measured it.
 | Skip of a lost cell, timeout 200 cycles | no earlier than the timeout, within twice the timeout plus 8 | 217 to 241 cycles after the gap became known, to the next release | `make test` (`fab_loss_recovery`) |
 | Lost CREDIT or STATUS, refresh period 600 cycles | healed within one refresh period | delivery resumed after 213, 228, 308 and 792 cycles (see the known issues) | `make test` (`fab_control_loss`) |
 | Peer reset | flow back up within two quiet times plus two refresh periods (1,400 cycles in the test) | 1,004 and 1,037 cycles | `make test` (`fab_peer_reset`) |
+| Node stop with words held in link transmit, links stalled, then a renumbering and a new enable | nothing the block held is placed once the node stops being active, no word carries the new number before it is placed, flows restart | as expected in every run, `LINK_DISCARDED` 0, every held cell dropped and every counter as the model or within the range the verification plan gives, with one block and with four | `make test` (`fab_disable_held`, `fab_disable_renumber`, `fab_disable_in_traffic`, `fab_system_disable`) |
 | STATUS messages without INIT | only on a backlog crossing zero, a move of `STATUS_STEP` or the refresh | none other in any top-level run (35,734 STATUS messages over 52 runs) | `make test` (`fab_status_step` and every top-level test) |
 | Counters | every counter equal to the model, or within the range the test plan gives where the specification leaves an order free | as expected at the end of every top-level test that reads counters | `make test` (every top-level test) |
 | Other sizes | every check as at the product size | `fab_smoke` and `fab_random` pass at 8 nodes, 2 links and a window of 1,024 cells | `make test` (`fab_smoke` seed 4, `fab_random` seed 6) |
 | Lint of the product and layout builds, with and without macros | no warning | none from Verilator `-Wall` or slang on any of the four builds | `make lint` |
 | Elaboration check | no latch, combinational loop, undriven or multiply driven net | none at product size, with and without macros | `make elab` |
-| Test suite of the fabric interface | every test passes | 207 passed (52 top-level, 155 unit), 0 failed, no known failure | `make test` |
+| Test suite of the fabric interface | every test passes | 238 passed (64 top-level, 174 unit), 0 failed, no known failure | `make test` |
 | Line and branch coverage of `rtl/fab/` and the shared wrappers | 90% each | 99.9% of lines (1,336 of 1,338) and 99.5% of branches (1,068 of 1,073) over 52 top-level tests | `make coverage` |
 | Planted faults of the fabric interface, deliberate test bugs in copies | every one caught, at most two waived | 30 faults over the six units: 24 caught by their unit tests, 5 proved equivalent, 1 waived with a reason | `make mutants` |
 | Proofs, reorder unit at 2 sources and a window of 4 | each stored cell delivered once and in order, window invariant held | window count proved (PDR); order, delivery once, held cells within the window and no OUT_OF_WINDOW within credits proved by k-induction for runs without a skip (102 s) and, with skips at any loss timeout, in `make formal-long` (300 s); the same with flushes checked to 12 cycles; deliveries on both lanes, a DUPLICATE drop, a skip and a flush covered | `make formal`, `make formal-long` |
 | Protocol model, 2 nodes, 2 places per fabric direction, window 2 | order, delivery once, window invariant, credit bound, no deadlock, delivery again once faults stop | no violation: 1,186,260 states with liveness (84 s), 617,727 and 2,618,441 states for safety with one and two faults; the fault copies of F1, F3 and M1 fail with their expected properties | `make model` |
 | Reorder pipeline model, 2 sources, window 4, at most 4 arrivals and 1 stalled cycle | order, delivery once, payload, window bound, no stash overflow | no error in 875,035 states (99 s) | `make model` |
-| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 234,254 cells, 38,662 flops, 60,958 um2 with 128 register-file macros (29,354 um2), +68 ps by the layout estimate, -391 ps with an ideal clock (see the known issues) | `make synth` |
-| Synthesis, layout size (8 nodes, 4 links, window 128) | timing met | 66,861 cells, 12,872 flops, 12,917 um2 with 16 macros (3,669 um2), +8 ps by the layout estimate | `make synth` |
-| Layout, layout size | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | met: every net routed, no router violation, setup +327.63 ps (WC) and +1,193.96 ps (BC), hold +43.50 ps (WC) and +15.66 ps (BC), no negative total slack; 108,155 cells, 16 macros, core 43,245 um2 | `make pnr` |
+| Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 235,861 cells, 38,662 flops, 61,200 um2 with 128 register-file macros (29,354 um2), +49 ps by the layout estimate, -326 ps with an ideal clock (see the known issues) | `make synth` |
+| Synthesis, layout size (8 nodes, 4 links, window 128) | timing met | 66,755 cells, 12,872 flops, 12,913 um2 with 16 macros (3,669 um2), +2 ps by the layout estimate | `make synth` |
+| Layout, layout size | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | met: every net routed, no router violation, setup +398.84 ps (WC) and +1,260.29 ps (BC), hold +78.42 ps (WC) and +14.63 ps (BC), no negative total slack; 108,750 cells, 16 macros, core 43,245 um2 | `make pnr` |
 | Equivalence of the routed layout-size netlist with the RTL | equivalent | equivalent, no difference found with the 16 macros compared at their pins | `make pnr` (equivalence step) |
 | Gate-level test of the synthesized layout-size netlist, from X | one top-level test passes, every control output known after reset | `fab_smoke` passes at the layout size, with every control output known after reset | `make pnr` (gate-level step) |
 
@@ -264,20 +270,24 @@ reason.
   that makes a priority lossless, and such a wait adds to the pause response
   of the headroom sizing (the specification's sections 4.2 and 8.2). No test
   holds a lane with lossless traffic alone.
-- Timing margins before layout are thin. The layout estimate of synthesis
-  meets 2.5 ns with +46 ps (product) and +89 ps (layout size), but a timing
-  with ideal clocks and unbuffered wires misses by up to 214 ps (product) and
-  207 ps (layout size) on the paths from the admission decide stage to the
+- Timing margins are thin. The layout estimate of synthesis meets 2.5 ns
+  with +5 ps (product) and +9 ps (layout size), but a timing with ideal
+  clocks and unbuffered wires misses by up to 265 ps (product) and 246 ps
+  (layout size) on the paths from the lossless unit's group select to the
   headroom and descriptor counters, which rely on buffering in layout. The
   read address of a RAM still reaches every macro of the RAM (up to 256 at
   product size), because a register there would add a cycle of read latency,
   and is left to the buffers of layout too (`make synth`). The routed layout
-  meets setup with +187.90 ps at the WC corner (`make pnr`).
-- Hold at the BC corner is met only with a second hold repair on the
-  extracted wires after detailed routing. Before it, one write enable of a
-  register-file macro had -3.28 ps (`make pnr`), because the global-route
-  estimate that the first repair used gives these long nets more delay than
-  their routed wires have.
+  meets setup with +1.77 ps at the WC corner (`make pnr`).
+- Setup and hold are met only with a repair on the extracted wires after
+  detailed routing. The first hold repair reached its limit of added cells
+  (140,271) with hold still short of its margin, and the routed wires left
+  -4.37 ps of hold at the BC corner. The hold cells then added on the
+  extracted wires took the last setup slack of input paths that already
+  carry long hold chains (`s_credit` to the credit-overflow flags), to
+  -85.15 ps at the WC corner, and a setup repair on the extracted wires
+  brought it to +1.77 ps (`make pnr`). A layout without that setup repair
+  missed setup by 85.15 ps.
 - When free pointers lie in one bank only, a lane can wait for the other
   lane's packet before it gets a pointer (13 cycles seen in a proof trace).
   The progress property is proved only to a depth of 32 cycles.
@@ -308,6 +318,24 @@ reason.
   checks run in every top-level test.
 - The APB clock must be no faster than the core clock, because the crossing
   relies on that to return to idle after an APB reset.
+- The dequeue bound of 30 cycles applies only while every quantum of the
+  port is at least `MAX_PKT_CELLS`. Below that, a deficit takes several
+  refills to recover and no bound is given. With 36-cell packets a wait
+  reached 85 cycles at a quantum of 1 and 49 at a quantum of 2
+  (`progress_low_quantum`).
+- The checker of the dequeue bound counts the cycles in which the egress's
+  own credit counter is not zero, so a fault that held that counter at zero
+  would also switch the bound off. Such a port sends nothing, which the drain
+  of every test and the model's credit count then find.
+- In one probe run of `small_stress_reset` at the product size, with its
+  random stream changed, the model's strict-priority check failed: a level 0
+  queue with three whole packets waited 84 cycles while its port sent queues
+  of lower levels, against an allowance of 64 cycles. The committed runs
+  pass, and whether the queue's head was late under heavy multicast or the
+  allowance is too tight was not determined.
+- The registers checker, whose assertions hold the core's answer until the
+  APB side has taken it, is bound in the register unit testbench only, not
+  in the top-level tests.
 - Two planted faults are waived because no test can see them: a reset value
   overwritten before its first read, and a zero padding that the assignment
   cuts back to the same width. Four more are proved equivalent.
@@ -319,15 +347,15 @@ reason.
   corners (`make pnr`). The product size, 234,254 cells, is synthesized and
   timed only (`make synth`).
 - `make synth` meets 400 MHz at product size by the layout estimate with
-  +68 ps, but a timing with ideal clocks and unbuffered wires misses by
-  391 ps in the reorder unit's release choice, where the two picks reach the
-  state of all 32 sources, and by 63 ps and 54 ps in the link transmit
-  policing and the credit scheduler's room. These rely on the buffers of
+  +49 ps, but a timing with ideal clocks and unbuffered wires misses by
+  326 ps in the reorder unit's release choice, where the two picks reach the
+  state of all 32 sources, by 177 ps in the credit scheduler's eligibility,
+  and by 21 ps and 11 ps in the link transmit queue and the transmit flows. These rely on the buffers of
   layout, as in the traffic manager. Two changes to the release choice did
   not close it, and closing it with an ideal clock needs the release split
   over two cycles, which changes the reorder pipeline of the specification
   and its model. Alone, the transmit flows, credit scheduler and reorder unit
-  meet by the layout estimate with +23, +6 and +13 ps only (`make
+  meet by the layout estimate with +34, +4 and +13 ps only (`make
   synth-unit` with the fabric file list).
 - The message model places at most one fault (a reset or a peer disable) in
   a run that checks the liveness property, so that each run completes within
@@ -350,6 +378,20 @@ reason.
   which a write that enables the block, disables it or disables a peer can
   take effect, and a word arriving at that edge is not tested at the top
   level.
+- `m_dest_up` is still high in the first cycle in which the node is not
+  active. A cell the upstream sends in that cycle, with a credit, is dropped
+  and counted in `TX_FLOW_DOWN`, which the specification's section 4.3
+  calls an upstream error. A peer disable has the same cycle.
+- When the node stops being active with its links free, no word is
+  withdrawn, so the top-level tests cannot date the stop to a cycle. About
+  six cells per stop are then checked only to be counted in `TX_SENT` or in
+  `TX_FLOW_DOWN`, one each. With words withdrawn both counts are exact.
+- After a disable and a new enable the time until the flows are up again is
+  printed (1,021 to 1,292 cycles) but not checked against the bound of
+  section 6.4, because the restarted flows then send a whole window at once
+  and the fabric model drops late words. A link that goes down in the cycle
+  in which the node stops being active is tested in the link transmit unit
+  testbench only.
 - That a due STATUS leaves within `NUM_NODES` + 4 cycles, beyond the cycles
   its output is held, is checked in the transmit flows' unit testbench only.
   The specification gives no latency from a count to its STATUS, so the
