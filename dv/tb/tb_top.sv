@@ -1,7 +1,10 @@
 // =============================================================================
 // tb_top.sv : ick_tm testbench top level
 // =============================================================================
+// The gate-level run takes no RTL header, and uses none of its widths
+`ifndef ICK_GATES
 `include "ick_defs.vh"
+`endif
 
 module tb_top;
   import ick_tb_pkg::*;
