@@ -198,7 +198,7 @@ all 128 queues) unless a test sets the product size.
 | Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 687,768 cells, 129,199 flops, 436,719 um2 with 1,480 register-file macros (339,400 um2), +5 ps by the layout estimate | `make synth` |
 | Synthesis, layout size | timing met | 554,909 cells, 109,829 flops, 123,274 um2 with 192 macros (44,030 um2), +9 ps by the layout estimate | `make synth` |
 | Layout, 4,096 cells, all 128 queues | every net routed, no router DRC violation, no negative setup or hold slack at the WC and BC corners | met: every net routed, no router violation, setup +1.77 ps (WC) and +1,127.37 ps (BC), hold +91.32 ps (WC) and +14.99 ps (BC), no negative total slack; 903,556 cells, 192 macros, core 413,733 um2 | `make pnr` |
-| Equivalence of the routed layout-size netlist with the RTL | equivalent | equivalent, no difference found with the 192 macros compared at their pins (411 s), against the RTL from which the netlist was synthesized | `make pnr` (equivalence step) |
+| Equivalence of the routed layout-size netlist with the RTL | equivalent | equivalent, no difference found with the 192 macros compared at their pins (400 s), against the RTL from which the netlist was synthesized | `make pnr` (equivalence step) |
 | Gate-level test of the synthesized layout-size netlist, from X | the first top-level test passes, every control output known after reset | `smoke` passes over 1,942 cycles, with every control output known after reset | `make pnr` (gate-level step) |
 
 ### Cell-fabric interface
