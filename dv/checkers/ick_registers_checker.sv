@@ -127,10 +127,24 @@ module ick_registers_checker #(
   a_error_carries_no_data :
   assert property (p_error_carries_no_data);
 
+  // Both domains start from an unknown or random state, so the crossing is
+  // checked once each has been through its first reset
+  logic core_reset_seen;
+  logic apb_reset_seen;
+  initial core_reset_seen = 1'b0;
+  initial apb_reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) core_reset_seen <= 1'b1;
+  always @(posedge pclk) if (!presetn) apb_reset_seen <= 1'b1;
+
+  // req is low from the end of the first APB reset until a transfer starts
+  logic apb_reset_done;
+  initial apb_reset_done = 1'b0;
+  always @(posedge pclk) if (presetn && apb_reset_seen) apb_reset_done <= 1'b1;
+
   // The APB side takes the answer while req is high, so the acknowledge is
   // withdrawn only after req has fallen, a core reset included
   property p_ack_held_for_request;
-    @(posedge clk) core_started && $fell(
+    @(posedge clk) core_started && core_reset_seen && apb_reset_done && $fell(
         ack
     ) |-> !$past(
         req
