@@ -100,7 +100,8 @@ task automatic test_reset_values;
 endtask
 
 // -----------------------------------------------------------------------------
-// Access types: every offset written with random data and read back
+// Access types: every offset written with random data and its complement,
+// each read back, so that every bit is written both ways
 // -----------------------------------------------------------------------------
 task automatic test_access_types;
   bit [15:0] list[$];
@@ -110,8 +111,11 @@ task automatic test_access_types;
   mapped_offsets(list);
   list.shuffle();
   foreach (list[i]) begin
-    write(list[i], $urandom, "random write");
+    bit [31:0] value = $urandom;
+    write(list[i], value, "random write");
     read(list[i], "read back");
+    write(list[i], ~value, "complement write");
+    read(list[i], "complement read back");
   end
   check_outputs("after the writes");
   read_all("whole map");
