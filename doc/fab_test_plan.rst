@@ -557,9 +557,9 @@ Line and branch coverage of ``rtl/fab/`` is taken by ``make coverage`` over
 the top-level tests under Verilator, with the design alone instrumented. The
 unit testbenches are not rebuilt for coverage, because their size variants
 would cost one build each and the top-level tests already reach every unit.
-The four-block system runs are included and add one build. Over the 52
-top-level tests, 99.9% of the lines (1,336 of 1,338) and 99.5% of the
-branches (1,068 of 1,073) are reached (``make coverage``).
+The four-block system runs are included and add one build. Over the 64
+top-level tests, 99.9% of the lines (1,335 of 1,337) and 99.6% of the
+branches (1,069 of 1,073) are reached (``make coverage``).
 
 The runs ``fab_smoke`` seed 3 and ``fab_random`` seed 5 start from a random
 state of the block (the runner's ``twostate`` option). The block runs at

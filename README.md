@@ -192,7 +192,7 @@ all 128 queues) unless a test sets the product size.
 | Lint of the product and layout builds, with and without macros | no warning | none from Verilator `-Wall` or slang on any of the four builds | `make lint` |
 | Elaboration check | no latch, combinational loop, undriven or multiply driven net | none at product size, with and without macros | `make elab` |
 | Test suite of the traffic manager | every test passes | 259 passed, 0 failed, 4 known failures | `make test` |
-| Line and branch coverage of the traffic manager's `rtl/` files | 90% each | 99.8% of lines (1,598 of 1,602) and 99.7% of branches (1,399 of 1,403) over 242 tests; every cover point of the test plan hit | `make coverage` |
+| Line and branch coverage of the traffic manager's `rtl/` files | 90% each | 99.7% of lines (1,593 of 1,597) and 99.7% of branches (1,394 of 1,398) over 259 tests; every cover point of the test plan hit | `make coverage` |
 | Planted faults of the traffic manager | every one caught, at most two waived | 46 faults: 40 caught by their tests, 4 proved equivalent, 2 waived with a reason (the 16 faults of the queue manager and egress run on their own: 14 caught, 2 proved equivalent) | `make mutants` |
 | Proofs | no cell lost or duplicated | free-cell conservation proved at 8 and 16 cells (k-induction), link banks proved (PDR), progress bounded at 32 cycles, multicast release proved at 8 cells (PDR). Queue manager at 8 descriptors per pool and 2 queues: link reads proved (PDR), order and fields bounded at 18 cycles in `make formal` and proved by k-induction in `make formal-long` (2,258 s), readiness within 4 cycles proved (197 s). Whole block at 8 cells and 2 queues, registers held at their reset configuration: exclusive and owed grants, cell conservation, the release stream and the buffer bound proved by composition (k-induction and PDR, one reset), dequeue lanes on different ports proved (PDR); dequeue ownership, copy counts and queue order bounded at 34 cycles, the dequeue bound of 30 cycles, counted over the cycles with a credit at quanta of at least `MAX_PKT_CELLS`, at 54, and fixed traffic at 80 at a quantum of `MAX_PKT_CELLS` (queue order and the bound) and at a quantum of one cell (queue order). Egress at 2 ports and 8 cells: every dequeued cell follows the walk of its port's removed descriptor, proved by k-induction (80 to 240 s). Grant lanes at 16 cells: link writes and completion first cells proved (PDR, 133 s). Multicast fan-out of completions into appends bounded at 11 cycles | `make formal`, `make formal-long` |
 | Synthesis, product size, 400 MHz, ASAP7 RVT slow corner | timing met | 687,768 cells, 129,199 flops, 436,719 um2 with 1,480 register-file macros (339,400 um2), +5 ps by the layout estimate | `make synth` |
@@ -227,7 +227,7 @@ cycles per word. Each names the make target and test that measured it.
 | Lint of the product and layout builds, with and without macros | no warning | none from Verilator `-Wall` or slang on any of the four builds | `make lint` |
 | Elaboration check | no latch, combinational loop, undriven or multiply driven net | none at product size, with and without macros | `make elab` |
 | Test suite of the fabric interface | every test passes | 238 passed (64 top-level, 174 unit), 0 failed, no known failure | `make test` |
-| Line and branch coverage of `rtl/fab/` and the shared wrappers | 90% each | 99.9% of lines (1,336 of 1,338) and 99.5% of branches (1,068 of 1,073) over 52 top-level tests | `make coverage` |
+| Line and branch coverage of `rtl/fab/` and the shared wrappers | 90% each | 99.9% of lines (1,335 of 1,337) and 99.6% of branches (1,069 of 1,073) over 64 top-level tests | `make coverage` |
 | Planted faults of the fabric interface, deliberate test bugs in copies | every one caught, at most two waived | 30 faults over the six units: 24 caught by their unit tests, 5 proved equivalent, 1 waived with a reason | `make mutants` |
 | Proofs, reorder unit at 2 sources and a window of 4 | each stored cell delivered once and in order, window invariant held | window count proved (PDR); order, delivery once, held cells within the window and no OUT_OF_WINDOW within credits proved by k-induction for runs without a skip (102 s) and, with skips at any loss timeout, in `make formal-long` (300 s); the same with flushes checked to 12 cycles; deliveries on both lanes, a DUPLICATE drop, a skip and a flush covered | `make formal`, `make formal-long` |
 | Protocol model, 2 nodes, 2 places per fabric direction, window 2 | order, delivery once, window invariant, credit bound, no deadlock, delivery again once faults stop | no violation: 1,186,260 states with liveness (84 s), 617,727 and 2,618,441 states for safety with one and two faults; the fault copies of F1, F3 and M1 fail with their expected properties | `make model` |
