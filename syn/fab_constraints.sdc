@@ -11,7 +11,6 @@ set apb_period  2500
 create_clock -name clk  -period $core_period [get_ports clk]
 create_clock -name pclk -period $apb_period  [get_ports pclk]
 
-
 set_clock_uncertainty 50 [get_clocks clk]
 set_clock_uncertainty 50 [get_clocks pclk]
 
