@@ -110,8 +110,11 @@ completes that transfer with PSLVERR.
 
 The node is active once it has been enabled (``NODE_CONTROL.ENABLE``) for
 ``QUIET_TIME`` core cycles. While the node is not active, every word received
-on a link is taken and dropped, no message is originated, every sender flow
-is DOWN and every receiver flow is DOWN. A core reset disables the node, so
+on a link is taken and dropped, no message is originated and every receiver
+flow is DOWN. Every sender flow goes DOWN at the end of the first cycle in
+which the node is not active (section 6.1). ``m_dest_up`` is still high in
+that cycle and falls in the next, so a cell taken in that cycle is dropped
+for FLOW_DOWN (section 4.3). A core reset disables the node, so
 every reset and every enable is followed by a full quiet time. ``QUIET_TIME``
 must exceed twice ``D_MAX``, so that every message sent before the reset or
 the disable, and every reply to such a message, has been delivered or
@@ -210,9 +213,14 @@ link transmit, which holds 8 cells.
 gives the upstream scheduler for destination ``d``. ``m_dest_up[d]`` is high
 while the sender flow to ``d`` is UP (section 6.1). Credits are valid only
 while ``m_dest_up[d]`` is high. When it falls, the upstream must discard every
-credit it holds for ``d``, and the block clears the pulses it still owed. The
-upstream must send a cell only with a credit for its destination, so a cell
-dropped for NO_CREDIT or FLOW_DOWN is an upstream error, counted and flagged.
+credit it holds for ``d``, and the block clears the pulses it still owed.
+
+The upstream must send a cell only with a credit for its destination. A cell
+taken in the last cycle in which ``m_dest_up[d]`` is high meets the flow
+already down (section 7.1) and is dropped for FLOW_DOWN. This holds for every
+cause that takes the flow out of UP: the node no longer being active, the peer
+disabled, or a RESYNC. Any other cell dropped for NO_CREDIT or FLOW_DOWN is
+an upstream error. Both are counted, and NO_CREDIT is flagged.
 
 4.4 Backlog reports
 -------------------
@@ -478,7 +486,8 @@ end of the cycle in which it is taken, with every CREDIT whose link handshake
 is at least 4 cycles before the cell's handshake applied. A CREDIT closer
 than that may or may not apply. Because the upstream sends only with a
 credit, and a pulse leaves only after its limit was raised, a cell with a
-credit is never dropped.
+credit is never dropped for NO_CREDIT, and is dropped for FLOW_DOWN only as
+section 4.3 gives.
 
 7.2 Credit limits and pulses
 ----------------------------

@@ -378,10 +378,6 @@ reason.
   which a write that enables the block, disables it or disables a peer can
   take effect, and a word arriving at that edge is not tested at the top
   level.
-- `m_dest_up` is still high in the first cycle in which the node is not
-  active. A cell the upstream sends in that cycle, with a credit, is dropped
-  and counted in `TX_FLOW_DOWN`, which the specification's section 4.3
-  calls an upstream error. A peer disable has the same cycle.
 - When the node stops being active with its links free, no word is
   withdrawn, so the top-level tests cannot date the stop to a cycle. About
   six cells per stop are then checked only to be counted in `TX_SENT` or in
